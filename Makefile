@@ -1,0 +1,37 @@
+include tools/flow.mk
+
+BUILD    ?= build
+RTL_LIST  = rtl/kfl.f
+TOP       = kfl_top
+JOBS     ?= $(shell nproc)
+
+export SIM_CMD
+export SIM_RANDINIT
+
+.PHONY: all ci lint elab test synth coverage formal mutants pnr clean
+
+all: ci
+
+ci: lint elab test
+
+# slang waiver: defaults are kept in fully covered enum cases so that an
+# encoding left by a random initial state still decodes to a known value
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) -F $(RTL_LIST)
+	slang --top $(TOP) -F $(RTL_LIST) -Wextra -Wno-case-redundant-default -Werror
+
+elab:
+	$(ELAB_CMD)
+
+test:
+	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test
+
+synth:
+	mkdir -p $(BUILD)/syn
+	SYNTH_OUT=$(BUILD)/syn SYNTH_THREADS=$(SYNTH_THREADS) SLOW_LIBS="$(SLOW_LIBS)" \
+	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=syn/kfl.sdc \
+	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
+	python3 syn/report.py $(BUILD)/syn
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+"""Summarizes a synthesis run and checks it against the area and multiplier targets."""
+
+import gzip
+import pathlib
+import re
+import sys
+
+AREA_TARGET_UM2 = 15000.0
+MULTIPLIERS = 1
+
+
+def read(path):
+    if path.suffix == ".gz":
+        return gzip.open(path, "rt").read()
+    return path.read_text()
+
+
+def need(pattern, text, what):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        sys.exit(f"synthesis report: no {what} found")
+    return match
+
+
+def main():
+    out = pathlib.Path(sys.argv[1])
+    area = float(need(r"([0-9.]+)", (out / "area.rpt").read_text(), "design area").group(1))
+    setup = float(need(r"(-?[0-9.]+)", (out / "wns.rpt").read_text(), "worst setup slack").group(1))
+    hold = float(need(r"(-?[0-9.]+)", (out / "whs.rpt").read_text(), "worst hold slack").group(1))
+    words = [p for p in (out / "stages").glob("words.v*")]
+    if not words:
+        sys.exit("synthesis report: no word-level stage of the run to count multipliers in")
+    multipliers = len(re.findall(r"^\s*\\\$mul\s", read(words[0]), re.M))
+
+    print(f"standard-cell area  {area:10.1f} um2   target < {AREA_TARGET_UM2:.0f}")
+    print(f"multipliers         {multipliers:10d}       target = {MULTIPLIERS}")
+    print(f"worst setup slack   {setup:10.1f} ps    target >= 0")
+    print(f"worst hold slack    {hold:10.1f} ps")
+    misses = []
+    if area >= AREA_TARGET_UM2:
+        misses.append("area")
+    if multipliers != MULTIPLIERS:
+        misses.append("multiplier count")
+    if setup < 0:
+        misses.append("setup slack")
+    if misses:
+        print("missed: " + ", ".join(misses))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
