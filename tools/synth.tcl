@@ -1,0 +1,27 @@
+set out $::env(SYNTH_OUT)
+set top kfl_top
+
+set_thread_count $::env(SYNTH_THREADS)
+read_liberty -dont_use $::env(SYNTH_DONT_USE) {*}$::env(SLOW_LIBS)
+
+set sources {}
+set list_dir [file dirname $::env(RTL_LIST)]
+foreach line [split [read [open $::env(RTL_LIST)]] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line]} {
+    lappend sources [file join $list_dir $line]
+  }
+}
+read_rtl -top $top -define SYNTHESIS=1 {*}$sources
+link_design $top
+read_sdc $::env(SDC)
+set_design_rules -same_polarity
+
+synthesize -effort high -goal balanced -stages $out/stages
+
+write_verilog $out/$top.v
+report_design_area > $out/area.rpt
+report_cell_usage > $out/cells.rpt
+report_checks -path_count 5 -digits 1 > $out/timing.rpt
+report_worst_slack -max -digits 1 > $out/wns.rpt
+report_worst_slack -min -digits 1 > $out/whs.rpt
