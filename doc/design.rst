@@ -345,12 +345,15 @@ Lock detector. In ACQUIRE a counter counts consecutive SERVO updates that pass
 the lock test and clears on one that fails. When it reaches ``LOCK_CNT`` the
 mode becomes LOCKED and ``LOCK`` is raised. In LOCKED a second counter counts
 consecutive updates that fail the unlock test. When it reaches ``UNLOCK_CNT``,
-loss of lock is declared: ``UNLOCK`` is raised, i and d are restored from the
-last-good registers, P is set to 0 and y to i. The next mode is HOLDOVER when
-``CTRL.AUTO_HOLD`` is set, else SWEEP when ``CTRL.AUTO_SWEEP`` is set, else
-ACQUIRE. Every LOCKED update that passes the lock test copies i and d (after
-the update) into the last-good registers. Both counters clear on every mode
-change.
+loss of lock takes effect at the end of that pattern: ``UNLOCK`` is raised, i
+and d are restored from the last-good registers (which discards the DRIFT of
+that pattern with them), P is set to 0 and y to i. The next mode is HOLDOVER
+when ``CTRL.AUTO_HOLD`` is set, else SWEEP when ``CTRL.AUTO_SWEEP`` is set,
+else ACQUIRE. Entry to LOCKED and every LOCKED update that passes the lock test
+copy i and d (after the update) into the last-good registers, so a loss of
+lock never restores a value older than the current lock. Both counters clear
+on every mode change. A mode command that takes effect at the same boundary
+wins, and then there is no restore and no ``UNLOCK``.
 
 Holdover. Entry raises ``HOLDOVER``, folds the proportional term into the
 integrator (``i = y``, which equals ``sat33(i + P)``) and sets P to 0, so y

@@ -642,6 +642,10 @@ When requests meet
      - the higher-priority port is granted; the other waits, its valid held
    * - two mode commands at one boundary
      - STOP, then HOLD, then SWEEP, then GO; the others are dropped
+   * - a mode command written in the last tick of a pattern
+     - it takes effect at the end of the next pattern
+   * - a mode command that does not apply to the current mode
+     - dropped; SWEEP while in SWEEP restarts the search from candidate 0
    * - a mode command and loss of lock or sweep end at one boundary
      - the command wins
    * - IRQ_RAW write-one-to-clear in the tick a source fires

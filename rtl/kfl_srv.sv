@@ -376,6 +376,13 @@ module kfl_srv
       lock_hit_q     <= 1'b0;
       unlock_hit_q   <= 1'b0;
       fault_hit_q    <= 1'b0;
+
+      // prime the restore point, so an early loss of lock never falls back
+      // to an older lock or to the reset value
+      if (mode_d == MODE_LOCKED) begin
+        good_fint_q  <= fint_q;
+        good_drift_q <= drift_q;
+      end
     end else begin
       if (accept && !drop_q && (mode_q inside {MODE_ACQUIRE, MODE_LOCKED})) begin
         if (pat_i.valid) begin
