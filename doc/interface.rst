@@ -592,29 +592,35 @@ Routine latencies
 
 Latency is counted from the tick in which the ALU grants a request to the tick
 of the routine's last write, in which ``done`` is asserted. Every routine has a
-fixed latency whatever its flags.
+fixed latency whatever its flags. The first operand read is in the tick after
+the grant.
 
 .. list-table::
    :header-rows: 1
 
    * - routine
-     - budget (ticks, at most)
+     - latency (ticks)
    * - WORD
-     - 24
+     - 17
    * - CLK_WIN
-     - 16
+     - 15
    * - LAS_WIN
-     - 12
+     - 8
    * - SERVO
-     - 80
+     - 75
    * - DRIFT
-     - 16
+     - 13
    * - SWEEP
-     - 36
+     - 31
    * - LAS_SRV
-     - 36
+     - 30
    * - CHECK
-     - 130
+     - 124
+
+The longest chain after the last detection record (CHECK already granted,
+then CLK_WIN, SERVO, DRIFT and LAS_SRV, one grant tick each) is 262 ticks,
+under ``ALU_CHAIN``. CHECK followed by WORD with two ticks of arbitration is
+143 ticks, under ``LOAD_OFFSET``.
 
 When requests meet
 ------------------
