@@ -3,6 +3,7 @@ set top kfl_top
 
 set_thread_count $::env(SYNTH_THREADS)
 read_liberty -dont_use $::env(SYNTH_DONT_USE) {*}$::env(SLOW_LIBS)
+set_design_rules -same_polarity
 
 set sources {}
 set list_dir [file dirname $::env(RTL_LIST)]
@@ -15,7 +16,6 @@ foreach line [split [read [open $::env(RTL_LIST)]] "\n"] {
 read_rtl -top $top -define SYNTHESIS=1 {*}$sources
 link_design $top
 read_sdc $::env(SDC)
-set_design_rules -same_polarity
 
 synthesize -effort high -goal balanced -stages $out/stages
 
