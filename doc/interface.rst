@@ -532,7 +532,8 @@ T_DEAD, and CI is CONV_INTERVAL.
    * - C0
      - every duration is at least 2.0 ticks
    * - C1
-     - ``G >= LOAD_OFFSET + SETTLE``
+     - ``G >= LOAD_OFFSET + SETTLE`` and ``SETTLE >= 1``, so the port load
+       tick lies inside GUARD
    * - C2
      - ``G >= DARK_LEAD + 2`` and ``DARK_LEAD >= 1``
    * - C3

@@ -27,7 +27,11 @@ def main():
     out = pathlib.Path(sys.argv[1])
     area = float(need(r"([0-9.]+)", (out / "area.rpt").read_text(), "design area").group(1))
     setup = float(need(r"(-?[0-9.]+)", (out / "wns.rpt").read_text(), "worst setup slack").group(1))
-    hold = float(need(r"(-?[0-9.]+)", (out / "whs.rpt").read_text(), "worst hold slack").group(1))
+    hold_text = (out / "whs.rpt").read_text()
+    if re.search(r"hold is not timed", hold_text):
+        hold = "not timed before layout"
+    else:
+        hold = f'{float(need(r"(-?[0-9.]+)", hold_text, "worst hold slack").group(1)):.1f} ps'
     words = [p for p in (out / "stages").glob("words.v*")]
     if not words:
         sys.exit("synthesis report: no word-level stage of the run to count multipliers in")
@@ -36,7 +40,7 @@ def main():
     print(f"standard-cell area  {area:10.1f} um2   target < {AREA_TARGET_UM2:.0f}")
     print(f"multipliers         {multipliers:10d}       target = {MULTIPLIERS}")
     print(f"worst setup slack   {setup:10.1f} ps    target >= 0")
-    print(f"worst hold slack    {hold:10.1f} ps")
+    print(f"worst hold slack    {hold}")
     misses = []
     if area >= AREA_TARGET_UM2:
         misses.append("area")
