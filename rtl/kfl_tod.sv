@@ -1,0 +1,329 @@
+module kfl_tod
+  import kfl_pkg::*;
+#(
+    parameter kfl_cfg_t CFG = KflCfgDefault,
+    parameter type ctrl_t = kfl_tod_ctrl_t,
+    parameter type stat_t = kfl_tod_stat_t,
+    parameter type rreq_t = kfl_rbus_req_t,
+    parameter type rrsp_t = kfl_rbus_rsp_t
+) (
+    input  logic                  clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the reset in their disable clause
+    input  logic                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  ctrl_t                 ctrl_i,
+    input  logic                  load_i,
+    input  logic  [CFG.WordW-1:0] word_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only writes to the slew sink are decoded
+    input  rreq_t                 rbus_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output rrsp_t                 rbus_o,
+    output stat_t                 stat_o,
+    output logic                  pps_o,
+    output logic  [CFG.FineW-1:0] pps_fine_o
+);
+
+  localparam int unsigned SumW = FracW + 2;
+  localparam int unsigned PosW = TodW + 2;
+  localparam int unsigned FineLsb = FracW - FineW;
+  localparam logic [TodW-1:0] LastTick = 1;
+  localparam logic [TodW-1:0] MinTps = 2;
+  localparam int unsigned HalfW = PosW / 2;
+
+  // Carry-select halves for the tick offsets. Synthesis built them as single
+  // ripple chains, and the wrap decision and both counters wait on the top bit.
+  function automatic logic [PosW-1:0] add_split(input logic [PosW-1:0] a, input logic [PosW-1:0] b,
+                                                input logic carry_in);
+    logic [HalfW:0] low;
+    logic [PosW-HalfW-1:0] high_plain;
+    logic [PosW-HalfW-1:0] high_carry;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + {{HalfW{1'b0}}, carry_in};
+    high_plain = a[PosW-1:HalfW] + b[PosW-1:HalfW];
+    high_carry = a[PosW-1:HalfW] + b[PosW-1:HalfW] + 1'b1;
+    return {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+  endfunction
+
+  // increment and slew
+  logic [WordW-1:0] inc_q, inc_d;
+  logic [WordW-1:0] last_y_q;
+  logic [WordW-1:0] slew_next_q;
+  logic slew_armed_q, slew_armed_d;
+  logic slew_active_q, slew_active_d;
+  logic [TodW-1:0] slew_left_q, slew_left_d;
+  logic slew_last_q;
+  logic [TodW-1:0] slew_length_q;
+  logic slew_empty_q;
+  logic slew_end;
+
+  always_comb begin
+    inc_d = inc_q;
+    slew_armed_d = slew_armed_q || ctrl_i.slew_start;
+    slew_active_d = slew_active_q;
+    slew_left_d = slew_left_q;
+    slew_end = 1'b0;
+
+    if (ctrl_i.slew_stop) begin
+      slew_armed_d = 1'b0;
+      slew_active_d = 1'b0;
+      slew_end = slew_active_q;
+      inc_d = load_i ? word_i : last_y_q;
+    end else if (load_i && slew_armed_q) begin
+      slew_armed_d = ctrl_i.slew_start;
+      slew_active_d = !slew_empty_q;
+      slew_left_d = slew_length_q;
+      inc_d = slew_active_d ? slew_next_q : word_i;
+    end else if (slew_active_q && slew_last_q) begin
+      slew_active_d = 1'b0;
+      slew_end = 1'b1;
+      inc_d = load_i ? word_i : last_y_q;
+    end else if (slew_active_q) begin
+      slew_left_d = slew_left_q - 1'b1;
+      if (load_i) inc_d = slew_next_q;
+    end else if (load_i) begin
+      inc_d = word_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_q <= '0;
+      last_y_q <= '0;
+      slew_next_q <= '0;
+      slew_armed_q <= 1'b0;
+      slew_active_q <= 1'b0;
+      slew_left_q <= '0;
+      slew_last_q <= 1'b0;
+      slew_length_q <= '0;
+      slew_empty_q <= 1'b1;
+    end else begin
+      inc_q <= inc_d;
+      if (load_i) last_y_q <= word_i;
+      if (rbus_i.wr_valid && rbus_i.wr_addr == OP_SLEW_NEXT) begin
+        slew_next_q <= rbus_i.wr_data[WordW-1:0];
+      end
+      slew_armed_q  <= slew_armed_d;
+      slew_active_q <= slew_active_d;
+      slew_left_q   <= slew_left_d;
+      slew_last_q   <= slew_active_d && slew_left_d == LastTick;
+      // the length is taken at the start command, so no compare sits in front of the fraction add
+      if (ctrl_i.slew_start) begin
+        slew_length_q <= ctrl_i.slew_ticks;
+        slew_empty_q  <= ctrl_i.slew_ticks == '0;
+      end
+    end
+  end
+
+  // fraction, one update ahead
+  // frac_q holds the fraction after this tick's update, so the 52-bit add
+  // has a whole tick and its carry reaches the tick counter from a flop.
+  logic [FracW-1:0] frac_q;
+  logic [1:0] carry_q;
+  logic [FineW-1:0] step_fine;
+  logic [FineW:0] frac_top;
+  logic [FracW-1:0] frac_now;
+  logic [SumW-1:0] frac_sum;
+
+  assign step_fine = ctrl_i.step ? ctrl_i.step_fine : '0;
+  assign frac_top  = {1'b0, frac_q[FracW-1-:FineW]} + {1'b0, step_fine};
+  assign frac_now  = {frac_top[FineW-1:0], frac_q[FineLsb-1:0]};
+  assign frac_sum  = {2'b00, frac_now} + {{(SumW - WordW) {inc_d[WordW-1]}}, inc_d};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_q  <= '0;
+      carry_q <= '0;
+    end else begin
+      frac_q  <= frac_sum[FracW-1:0];
+      carry_q <= frac_sum[SumW-1:FracW];
+    end
+  end
+
+  // step offsets, a tick ahead of the step pulse
+  // Positions are PosW-bit two's complement, so the top bit is the sign.
+  logic [PosW-1:0] step_q;
+  logic [PosW-1:0] step_minus_q;
+  logic [PosW-1:0] step_plus_q;
+  logic [PosW-1:0] step_ticks;
+  logic [PosW-1:0] tps;
+
+  assign step_ticks = {{(PosW - TodW) {ctrl_i.step_ticks[TodW-1]}}, ctrl_i.step_ticks};
+  assign tps = {{(PosW - TodW) {1'b0}}, ctrl_i.tps};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      step_minus_q <= '0;
+      step_plus_q <= '0;
+    end else begin
+      step_q <= step_ticks;
+      step_minus_q <= step_ticks - tps;
+      step_plus_q <= step_ticks + tps;
+    end
+  end
+
+  // tick count and seconds
+  logic [TodW-1:0] ticks_q;
+  logic [TodW-1:0] sec_q;
+  logic [2:0] advance;
+  logic [PosW-1:0] base;
+  // verilator lint_off UNUSEDSIGNAL
+  // the selected count is always inside the second, so its top bits are zero
+  logic [PosW-1:0] stay;
+  logic [PosW-1:0] ahead;
+  logic [PosW-1:0] behind;
+  // verilator lint_on UNUSEDSIGNAL
+  logic wrap_ahead;
+  logic wrap_behind;
+  logic fire;
+
+  // 1 + carry + fine carry, never above 2 on a valid state
+  assign advance = 3'b001 + {carry_q[1], carry_q} + {2'b00, frac_top[FineW]};
+
+  // offsets from flops only, the late advance is added last
+  logic [PosW-1:0] stay_offset;
+  logic [PosW-1:0] ahead_offset;
+  logic [PosW-1:0] behind_offset;
+  logic [PosW-1:0] advance_wide;
+
+  assign base = {{(PosW - TodW) {1'b0}}, ticks_q};
+  assign stay_offset = ctrl_i.step ? add_split(base, step_q, 1'b0) : base;
+  assign ahead_offset = add_split(base, ctrl_i.step ? step_minus_q : ~tps, !ctrl_i.step);
+  assign behind_offset = add_split(base, step_plus_q, 1'b0);
+  assign advance_wide = {{(PosW - 3) {1'b0}}, advance};
+  assign stay = stay_offset + advance_wide;
+  assign ahead = ahead_offset + advance_wide;
+  assign behind = behind_offset + advance_wide;
+
+  // the wrap decision reads the offset signs, so advance never ripples through an adder first
+  function automatic logic reaches_zero(input logic [PosW-1:0] offset, input logic [2:0] amount);
+    logic minus_one;
+    logic minus_two;
+    minus_one = &offset;
+    minus_two = &offset[PosW-1:1] && !offset[0];
+    return !offset[PosW-1] || (minus_one && amount != '0) || (minus_two && amount[1]);
+  endfunction
+
+  // seconds either side
+  logic [TodW-1:0] sec_up;
+  logic [TodW-1:0] sec_down;
+
+  assign sec_up = sec_q + 1'b1;
+  assign sec_down = sec_q - 1'b1;
+  assign wrap_ahead = reaches_zero(ahead_offset, advance);
+  assign wrap_behind = ctrl_i.step && !reaches_zero(stay_offset, advance);
+  assign fire = wrap_ahead && !ctrl_i.step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ticks_q <= '0;
+      sec_q   <= '0;
+    end else begin
+      if (wrap_ahead) begin
+        ticks_q <= ahead[TodW-1:0];
+      end else if (wrap_behind) begin
+        ticks_q <= behind[TodW-1:0];
+      end else begin
+        ticks_q <= stay[TodW-1:0];
+      end
+
+      if (ctrl_i.sec_load) begin
+        sec_q <= ctrl_i.sec_value;
+      end else if (wrap_ahead) begin
+        sec_q <= sec_up;
+      end else if (wrap_behind) begin
+        sec_q <= sec_down;
+      end
+    end
+  end
+
+  // 1pps
+  // Without a step a wrap leaves 0 or 1 ticks past the second, so bit 0 of
+  // the wrapped count tells whether r < 1.
+  logic pps_q;
+  logic [TodW-1:0] pps_left_q;
+  logic [FineW-1:0] pps_fine_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_q <= 1'b0;
+      pps_left_q <= '0;
+      pps_fine_q <= '0;
+    end else if (fire) begin
+      pps_q <= ctrl_i.pps_width != '0;
+      pps_left_q <= ctrl_i.pps_width;
+      pps_fine_q <= ahead[0] ? '0 : ~frac_now[FracW-1-:FineW];
+    end else if (pps_left_q != '0) begin
+      pps_q <= pps_left_q != LastTick;
+      pps_left_q <= pps_left_q - 1'b1;
+    end
+  end
+
+  assign pps_o = pps_q;
+  assign pps_fine_o = pps_fine_q;
+
+  always_comb begin
+    stat_o = '0;
+    stat_o.sec = sec_q;
+    stat_o.ticks = ticks_q;
+    stat_o.slew_active = slew_armed_q || slew_active_q;
+  end
+
+  assign rbus_o = '0;
+
+`ifndef SYNTHESIS
+  // pulse length from the wrap, counted independently of pps_left_q
+  logic [TodW-1:0] high_count_q;
+  logic [TodW-1:0] width_at_fire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_count_q <= '0;
+      width_at_fire_q <= '0;
+    end else if (fire) begin
+      high_count_q <= '0;
+      width_at_fire_q <= ctrl_i.pps_width;
+    end else if (pps_o) begin
+      high_count_q <= high_count_q + 1'b1;
+    end
+  end
+
+  // a step of half a second or more is outside the specified range
+  logic signed [PosW-1:0] half_tps;
+  logic step_too_large;
+
+  assign half_tps = $signed(tps >> 1);
+  assign step_too_large = ctrl_i.step && ($signed(step_ticks) >= half_tps
+                                          || $signed(step_ticks) <= -half_tps);
+
+  // verilog_format: off
+  a_ticks_below_tps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $stable(ctrl_i.tps) && ctrl_i.tps >= MinTps && !$past(step_too_large)
+        && $past(ticks_q < ctrl_i.tps) |-> ticks_q < ctrl_i.tps);
+
+  // the step offsets are taken a tick early
+  a_step_inputs_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctrl_i.step |-> $stable(ctrl_i.step_ticks) && $stable(ctrl_i.tps));
+
+  a_pps_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(pps_o) |-> $past(high_count_q) + 1'b1 == width_at_fire_q);
+
+  a_pps_after_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(pps_o) |-> $past(fire));
+
+  a_inc_changes_at_load_or_slew_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$stable(inc_q) |-> $past(load_i || slew_end));
+
+  a_idle_inc_is_last_y :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !slew_active_q |-> inc_q == last_y_q);
+  // verilog_format: on
+`endif
+
+endmodule
