@@ -12,7 +12,7 @@ export SIM_RANDINIT
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal
 
 # slang waiver: defaults are kept in fully covered enum cases so that an
 # encoding left by a random initial state still decodes to a known value
@@ -32,6 +32,16 @@ synth:
 	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=syn/kfl.sdc \
 	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
 	python3 syn/report.py $(BUILD)/syn
+
+FORMAL_JOBS = $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || (echo "no proofs found in formal/"; exit 1)
+	mkdir -p $(BUILD)/formal
+	set -e; for job in $(FORMAL_JOBS); do \
+	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby prove); \
+	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job-reach $$job.sby reach); \
+	done
 
 clean:
 	rm -rf $(BUILD)

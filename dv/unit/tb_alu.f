@@ -1,0 +1,4 @@
+../../rtl/kfl_pkg.sv
+../../rtl/kfl_mul.sv
+../../rtl/kfl_alu.sv
+tb_alu.sv

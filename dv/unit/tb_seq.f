@@ -1,0 +1,4 @@
+../../rtl/kfl_pkg.sv
+../../rtl/kfl_seq.sv
+seq_bench.sv
+tb_seq.sv
