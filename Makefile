@@ -12,7 +12,7 @@ export SIM_RANDINIT
 
 all: ci
 
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 # slang waiver: defaults are kept in fully covered enum cases so that an
 # encoding left by a random initial state still decodes to a known value
@@ -32,6 +32,12 @@ synth:
 	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=syn/kfl.sdc \
 	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
 	python3 syn/report.py $(BUILD)/syn
+
+# units whose share of the mutation table runs, added as each unit's own tests pass
+MUTANT_UNITS ?= seq,alu
+
+mutants:
+	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants
 
 FORMAL_JOBS = $(basename $(notdir $(wildcard formal/*.sby)))
 

@@ -2,6 +2,7 @@
 """Applies rows of dv/mutants/table.tsv to copies of the design and runs each row's test."""
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
@@ -97,9 +98,28 @@ def judge(work, row, timeout):
     return "unclear", "the test failed with no check, assertion or watchdog message"
 
 
+def evaluate(row, out, opts):
+    waiver = row["waiver"].strip()
+    if waiver.startswith("equivalent"):
+        return "proved equivalent", waiver
+    if not row["test"].strip():
+        return "no test yet", "test column empty"
+    work, number = prepare(row, out)
+    if number is None:
+        return "line gone", f"{row['file']} has no line '{row['old_text']}'"
+    state, note = judge(work, row, opts.timeout)
+    if number != int(row["line"]):
+        note += f" (line moved to {number})"
+    if state == "survived" and waiver:
+        return "waived", waiver
+    return state, note
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="+", help="row ids, or all")
+    parser.add_argument("--units", default="", help="comma-separated units whose rows run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per row (s)")
     parser.add_argument("--allow-untested", action="store_true",
@@ -115,44 +135,41 @@ def main():
         if unknown:
             sys.exit("no such row: " + " ".join(sorted(unknown)))
         rows = [r for r in rows if r["id"] in wanted]
+    if opts.units:
+        units = set(opts.units.split(","))
+        rows = [r for r in rows if r["unit"] in units]
+    if not rows:
+        sys.exit("no mutant selected")
     out = (ROOT / opts.out).resolve()
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(lambda r: evaluate(r, out, opts), rows))
 
     counts = {"run": 0, "killed": 0, "survived": 0, "does not build": 0, "equivalent": 0,
               "waived": 0}
     failing = []
-    for row in rows:
-        waiver = row["waiver"].strip()
-        if waiver.startswith("equivalent"):
-            state, note = "proved equivalent", waiver
+    for row, (state, note) in zip(rows, results):
+        if state == "proved equivalent":
             counts["equivalent"] += 1
-        elif not row["test"].strip():
-            state, note = "no test yet", "test column empty"
+        elif state == "no test yet":
             if not opts.allow_untested:
                 failing.append(row["id"])
+        elif state == "line gone":
+            failing.append(row["id"])
         else:
-            work, number = prepare(row, out)
-            if number is None:
-                state, note = "line gone", f"{row['file']} has no line '{row['old_text']}'"
+            counts["run"] += 1
+            if state == "killed":
+                counts["killed"] += 1
+            elif state == "waived":
+                counts["waived"] += 1
+            elif state == "survived":
+                counts["survived"] += 1
+                failing.append(row["id"])
+            elif state == "does not build":
+                counts["does not build"] += 1
                 failing.append(row["id"])
             else:
-                state, note = judge(work, row, opts.timeout)
-                if number != int(row["line"]):
-                    note += f" (line moved to {number})"
-                counts["run"] += 1
-                if state == "killed":
-                    counts["killed"] += 1
-                elif state == "survived" and waiver:
-                    state = "waived"
-                    note = waiver
-                    counts["waived"] += 1
-                elif state == "survived":
-                    counts["survived"] += 1
-                    failing.append(row["id"])
-                elif state == "does not build":
-                    counts["does not build"] += 1
-                    failing.append(row["id"])
-                else:
-                    failing.append(row["id"])
+                failing.append(row["id"])
         print(f"{row['id']:5s} {row['unit']:4s} {state:17s} {row['test'] or '-':24s} {note}",
               flush=True)
 
