@@ -30,19 +30,41 @@ module kfl_tod
   localparam int unsigned FineLsb = FracW - FineW;
   localparam logic [TodW-1:0] LastTick = 1;
   localparam logic [TodW-1:0] MinTps = 2;
-  localparam int unsigned HalfW = PosW / 2;
+  localparam int unsigned ExtraW = 3;
+  localparam int unsigned HalfW = TodW / 2;
 
-  // Carry-select halves for the tick offsets. Synthesis built them as single
-  // ripple chains, and the wrap decision and both counters wait on the top bit.
-  function automatic logic [PosW-1:0] add_split(input logic [PosW-1:0] a, input logic [PosW-1:0] b,
-                                                input logic carry_in);
-    logic [HalfW:0] low;
-    logic [PosW-HalfW-1:0] high_plain;
-    logic [PosW-HalfW-1:0] high_carry;
-    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + {{HalfW{1'b0}}, carry_in};
-    high_plain = a[PosW-1:HalfW] + b[PosW-1:HalfW];
-    high_carry = a[PosW-1:HalfW] + b[PosW-1:HalfW] + 1'b1;
-    return {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+  // Each arm adds its offset and the advance as three operands, written out in gates, so that
+  // synthesis keeps one sum per arm ahead of the wrap select. With plain adders it shared one
+  // adder behind the select, and its carry came after the late decision.
+  function automatic logic [PosW-1:0] add_three(input logic [PosW-1:0] a, input logic [PosW-1:0] b,
+                                                input logic [ExtraW-1:0] extra);
+    logic [PosW-1:0] c;
+    logic [PosW-1:0] half;
+    logic [PosW-1:0] twice;
+    logic [PosW-1:0] g;
+    logic [PosW-1:0] p;
+    c = {{(PosW - ExtraW) {1'b0}}, extra};
+    half = a ^ b ^ c;
+    twice = {
+      (a[PosW-2:0] & b[PosW-2:0]) | (a[PosW-2:0] & c[PosW-2:0]) | (b[PosW-2:0] & c[PosW-2:0]), 1'b0
+    };
+    g = half & twice;
+    p = half ^ twice;
+    for (int span = 1; span < PosW; span = span * 2) begin
+      for (int i = PosW - 1; i >= span; i--) begin
+        g[i] = g[i] | (p[i] & g[i-span]);
+        p[i] = p[i] & p[i-span];
+      end
+    end
+    return half ^ twice ^ {g[PosW-2:0], 1'b0};
+  endfunction
+
+  // Tick counts are decremented in halves, the upper half borrowing when the lower one is zero.
+  // Synthesis otherwise builds one 32-bit ripple borrow that alone fills the period.
+  function automatic logic [TodW-1:0] count_down(input logic [TodW-1:0] count);
+    logic borrow;
+    borrow = count[HalfW-1:0] == '0;
+    return {count[TodW-1:HalfW] - (TodW - HalfW)'(borrow), count[HalfW-1:0] - 1'b1};
   endfunction
 
   // increment and slew
@@ -55,6 +77,8 @@ module kfl_tod
   logic slew_last_q;
   logic [TodW-1:0] slew_length_q;
   logic slew_empty_q;
+  logic slew_single_q;
+  logic slew_last_d;
   logic slew_end;
 
   always_comb begin
@@ -79,10 +103,22 @@ module kfl_tod
       slew_end = 1'b1;
       inc_d = load_i ? word_i : last_y_q;
     end else if (slew_active_q) begin
-      slew_left_d = slew_left_q - 1'b1;
+      slew_left_d = count_down(slew_left_q);
       if (load_i) inc_d = slew_next_q;
     end else if (load_i) begin
       inc_d = word_i;
+    end
+  end
+
+  // last slew tick, compared on the count before its decrement
+  always_comb begin
+    slew_last_d = 1'b0;
+    if (ctrl_i.slew_stop) begin
+      slew_last_d = 1'b0;
+    end else if (load_i && slew_armed_q) begin
+      slew_last_d = slew_single_q;
+    end else if (slew_active_q && !slew_last_q) begin
+      slew_last_d = slew_left_q == LastTick + 1'b1;
     end
   end
 
@@ -97,6 +133,7 @@ module kfl_tod
       slew_last_q <= 1'b0;
       slew_length_q <= '0;
       slew_empty_q <= 1'b1;
+      slew_single_q <= 1'b0;
     end else begin
       inc_q <= inc_d;
       if (load_i) last_y_q <= word_i;
@@ -106,11 +143,12 @@ module kfl_tod
       slew_armed_q  <= slew_armed_d;
       slew_active_q <= slew_active_d;
       slew_left_q   <= slew_left_d;
-      slew_last_q   <= slew_active_d && slew_left_d == LastTick;
+      slew_last_q   <= slew_last_d;
       // the length is taken at the start command, so no compare sits in front of the fraction add
       if (ctrl_i.slew_start) begin
         slew_length_q <= ctrl_i.slew_ticks;
         slew_empty_q  <= ctrl_i.slew_ticks == '0;
+        slew_single_q <= ctrl_i.slew_ticks == LastTick;
       end
     end
   end
@@ -167,6 +205,7 @@ module kfl_tod
   logic [TodW-1:0] ticks_q;
   logic [TodW-1:0] sec_q;
   logic [2:0] advance;
+  logic [2:0] ahead_extra;
   logic [PosW-1:0] base;
   // verilator lint_off UNUSEDSIGNAL
   // the selected count is always inside the second, so its top bits are zero
@@ -181,38 +220,35 @@ module kfl_tod
   // 1 + carry + fine carry, never above 2 on a valid state
   assign advance = 3'b001 + {carry_q[1], carry_q} + {2'b00, frac_top[FineW]};
 
-  // offsets from flops only, the late advance is added last
-  logic [PosW-1:0] stay_offset;
-  logic [PosW-1:0] ahead_offset;
-  logic [PosW-1:0] behind_offset;
-  logic [PosW-1:0] advance_wide;
+  // without a step the ahead offset is ~tps + 1, so the + 1 rides with the advance
+  assign ahead_extra = advance + {2'b00, !ctrl_i.step};
 
   assign base = {{(PosW - TodW) {1'b0}}, ticks_q};
-  assign stay_offset = ctrl_i.step ? add_split(base, step_q, 1'b0) : base;
-  assign ahead_offset = add_split(base, ctrl_i.step ? step_minus_q : ~tps, !ctrl_i.step);
-  assign behind_offset = add_split(base, step_plus_q, 1'b0);
-  assign advance_wide = {{(PosW - 3) {1'b0}}, advance};
-  assign stay = stay_offset + advance_wide;
-  assign ahead = ahead_offset + advance_wide;
-  assign behind = behind_offset + advance_wide;
-
-  // the wrap decision reads the offset signs, so advance never ripples through an adder first
-  function automatic logic reaches_zero(input logic [PosW-1:0] offset, input logic [2:0] amount);
-    logic minus_one;
-    logic minus_two;
-    minus_one = &offset;
-    minus_two = &offset[PosW-1:1] && !offset[0];
-    return !offset[PosW-1] || (minus_one && amount != '0) || (minus_two && amount[1]);
-  endfunction
+  assign stay = add_three(base, ctrl_i.step ? step_q : '0, advance);
+  assign ahead = add_three(base, ctrl_i.step ? step_minus_q : ~tps, ahead_extra);
+  assign behind = add_three(base, step_plus_q, advance);
 
   // seconds either side
+  // Written as gates so that synthesis keeps both ahead of the wrap select rather than one
+  // shared adder behind it.
   logic [TodW-1:0] sec_up;
   logic [TodW-1:0] sec_down;
 
-  assign sec_up = sec_q + 1'b1;
-  assign sec_down = sec_q - 1'b1;
-  assign wrap_ahead = reaches_zero(ahead_offset, advance);
-  assign wrap_behind = ctrl_i.step && !reaches_zero(stay_offset, advance);
+  always_comb begin
+    logic all_ones;
+    logic all_zeros;
+    all_ones  = 1'b1;
+    all_zeros = 1'b1;
+    for (int i = 0; i < TodW; i++) begin
+      sec_up[i]   = sec_q[i] ^ all_ones;
+      sec_down[i] = sec_q[i] ^ all_zeros;
+      all_ones    = all_ones & sec_q[i];
+      all_zeros   = all_zeros & !sec_q[i];
+    end
+  end
+
+  assign wrap_ahead = !ahead[PosW-1];
+  assign wrap_behind = ctrl_i.step && stay[PosW-1];
   assign fire = wrap_ahead && !ctrl_i.step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,7 +292,7 @@ module kfl_tod
       pps_fine_q <= ahead[0] ? '0 : ~frac_now[FracW-1-:FineW];
     end else if (pps_left_q != '0) begin
       pps_q <= pps_left_q != LastTick;
-      pps_left_q <= pps_left_q - 1'b1;
+      pps_left_q <= count_down(pps_left_q);
     end
   end
 
