@@ -13,7 +13,7 @@ SLOW_LIBS       = $(PDK_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(PDK_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                   $(PDK_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(PDK_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_DONT_USE  = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # whole design read with latches, loops, undriven and multiply driven nets refused
 ELAB_CMD        = $(SYNTH) lint --top kfl_top --rules chip --no-latches -F rtl/kfl.f

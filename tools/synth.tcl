@@ -17,6 +17,11 @@ read_rtl -top $top -define SYNTHESIS=1 {*}$sources
 link_design $top
 read_sdc $::env(SDC)
 
+# aim below the period, because the slack report that signs off synthesis
+# times wires by fan-out and an ideal clock, which is slower than the estimate
+# that synthesis builds against
+set_layout_estimate -figures {aim 0.92}
+
 synthesize -effort high -goal balanced -stages $out/stages
 
 write_verilog $out/$top.v
