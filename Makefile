@@ -49,5 +49,12 @@ formal:
 	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job-reach $$job.sby reach); \
 	done
 
+pnr: synth
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PROJECT_ROOT=$(CURDIR) \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/syn/kfl_top.v) \
+	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
+
 clean:
 	rm -rf $(BUILD)
