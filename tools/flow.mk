@@ -22,3 +22,6 @@ SYNTH_CMD       = $(SYNTH) tools/synth.tcl
 
 EQUIV          ?= eqcheck
 ROUTER         ?= laypnr
+
+# stock flow with the router standing in for openroad
+PNR_FLOW_VARS   = OPENROAD_EXE=$(shell command -v $(ROUTER)) FLOW_HOME=$(FLOW_HOME)
