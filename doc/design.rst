@@ -420,15 +420,18 @@ after the wrapping update, for ``PPS_WIDTH`` ticks, and ``pps_fine_o`` is
 crossing position is ignored, an error below 2^-20 tick.
 
 Phase step. ``CMD.TOD_STEP`` adds ``STEP_TICKS + STEP_FINE / 16`` (ticks
-signed, ``|step| < TPS / 2``) to the corrected time in one tick, with the second
-carried or borrowed as needed. No 1PPS is emitted for a second boundary that a
+signed, ``|step| < TPS / 2``) to the corrected time in one update, the one at
+the end of the tick after the access phase of the CMD write, together with
+that tick's normal advance and with the second carried or borrowed as needed. No 1PPS is emitted for a second boundary that a
 step jumps over. A backward step across a boundary makes that boundary recur,
 and it emits its 1PPS again.
 
 Slew. ``CMD.SLEW_START`` arms a slew of rate ``SLEW_RATE`` (signed, LSB 2^-52,
-``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks. It starts at the next ``load``
-event, where ``inc`` becomes ``y + s``, and ends after ``SLEW_TICKS`` ticks or
-at ``CMD.SLEW_STOP``, where ``inc`` returns to y. The increment therefore
+``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks, latched at the command
+(a length of 0 starts no slew). It starts at the next ``load`` event, where
+``inc`` becomes ``y + s``, and ends after ``SLEW_TICKS`` ticks or at
+``CMD.SLEW_STOP``, where ``inc`` returns to y. SLEW_STOP also cancels an
+armed slew and wins over a SLEW_START in the same write. The increment therefore
 changes only at a ``load`` event and at the end of a slew, so mode changes,
 holdover included, never step the phase.
 
