@@ -185,7 +185,7 @@ The converter must finish a conversion within ``CONV_TIMEOUT - 3`` ticks and
 must not finish one sooner than ``CONV_TIMEOUT + readout - CONV_INTERVAL``
 ticks, so that each readout ends before the next end of conversion. At the
 default settings (interval 170, timeout 150, readout 79) a conversion time of
-71 to 147 ticks is accepted.
+59 to 147 ticks is accepted.
 
 Synthesizer ports
 -----------------
