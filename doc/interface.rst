@@ -159,8 +159,10 @@ interface with busy indicator.
   ``CNV_HIGH`` = 4 ticks.
 * ``adc_sdi_o`` low selects the converter. The block drives it low from the
   tick in which ``adc_cnv_o`` falls until the end of that conversion's readout
-  or timeout, then high for at least two ticks before it is driven low for the
-  next conversion.
+  or timeout, then high for at least two ticks, and until the synchronized
+  ``adc_sdo_i`` reads 1, before it is driven low for the next conversion. The
+  converter may therefore take any time to release ``adc_sdo_i``, but a
+  conversion whose line is not released within ``CONV_TIMEOUT`` is missing.
 * While ``adc_sdi_o`` is high the converter releases ``adc_sdo_i`` (pulled to
   1). While it is low and a conversion is running, ``adc_sdo_i`` is 1. At the
   end of conversion with ``adc_sdi_o`` low, or when ``adc_sdi_o`` falls after

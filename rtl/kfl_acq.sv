@@ -282,16 +282,17 @@ module kfl_acq
   assign missing = expire || supersede;
 
   // select line
-  // the line is released for at least two ticks between owners, so the
-  // synchronizer holds only pulled-up samples when the next conversion starts
-  // listening and a trailing data bit of 0 is never taken for its end
+  // the line stays released for at least two ticks and until the synchronizer
+  // has seen the pulled-up level, because the converter lets go of sdo some
+  // time after sdi rises and a trailing data bit of 0 must never be taken for
+  // the next end of conversion
   always_comb begin
     sdi_d = sdi_q;
     if (capture && rd_last) begin
       sdi_d = 1'b1;
     end else if (missing && listen) begin
       sdi_d = 1'b1;
-    end else if (pend_q && !rd_q && cnv_ending && sdi_q && sdi_prev_q && !missing) begin
+    end else if (pend_q && !rd_q && cnv_ending && sdi_q && sdi_prev_q && sdo_sync && !missing) begin
       sdi_d = 1'b0;
     end
   end
