@@ -1,0 +1,25 @@
+# equivalence, netlist simulation and layout checks of a release
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# reference for the equivalence checker, read from the same list as synthesis
+equiv_ref       = $(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS)) -F $(RTL_LIST) \
+                  -o $(1) --findings $(1).found
+
+# The job turns the control rule off, because the checker finds no partner
+# for the second reset synchronizer stage in the reference's two-bit register
+# and gives no answer. The README has the details.
+EQUIV_JOB_TMPL  = tools/equiv_job.tmpl
+EQUIV_JOB_LIBS  = $(subst $(space),$(comma) ,$(strip $(patsubst %,'%',$(SLOW_LIBS))))
+EQUIV_RUN       = $(EQUIV) --config
+
+# the checker writes this line last, and only exit 0 passes
+EQUIV_VERDICT   = Verdict:
+
+# netlist simulation from unknown state, without timing checks
+GLS_CMD         = $(SIM_CMD) $(SIM_NETLIST)
+
+# opens, dead ends and loops in the routed metal
+WIRING_HOOK     = tools/wiring.tcl
