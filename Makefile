@@ -1,4 +1,5 @@
 include tools/flow.mk
+include pnr/pnr.mk
 
 BUILD    ?= build
 RTL_LIST  = rtl/kfl.f
@@ -8,7 +9,7 @@ JOBS     ?= $(shell nproc)
 export SIM_CMD
 export SIM_RANDINIT
 
-.PHONY: all ci lint elab test synth coverage formal mutants pnr clean
+.PHONY: all ci lint elab test synth coverage formal mutants clean
 
 all: ci
 
@@ -48,13 +49,6 @@ formal:
 	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby prove); \
 	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job-reach $$job.sby reach); \
 	done
-
-pnr: synth
-	mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
-	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PROJECT_ROOT=$(CURDIR) \
-	  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/syn/kfl_top.v) \
-	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)
