@@ -1,0 +1,3 @@
+../../rtl/kfl_pkg.sv
+../../rtl/kfl_syn.sv
+tb_syn.sv
