@@ -34,6 +34,9 @@ synth:
 	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
 	python3 syn/report.py $(BUILD)/syn
 
+coverage:
+	python3 dv/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
+
 # units whose share of the mutation table runs, added as each unit's own tests pass
 MUTANT_UNITS ?= seq,alu
 

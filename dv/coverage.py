@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over the test lists, in Verilator."""
+
+import argparse
+import collections
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+COVER_FILE = ROOT / "dv" / "cov" / "kfl_cover.sv"
+EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
+TARGET_LINES = 90.0
+TARGET_BRANCHES = 90.0
+LARGE_SOURCE = 2_000_000
+NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+
+
+def read_lists():
+    tests = []
+    for path in sorted((ROOT / "dv" / "tests").glob("*.list")):
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 4 or not words[3].isdigit():
+                sys.exit(f"{path.name}:{number}: expected 'name top filelist seed [args]'")
+            name, top, filelist, seed = words[:4]
+            tests.append({"name": name, "top": top, "filelist": filelist, "seed": seed,
+                          "args": words[4:]})
+    return tests
+
+
+def read_known():
+    known = {}
+    path = ROOT / "dv" / "tests" / "known_fail.txt"
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def filelist_sources(path, seen=None):
+    # follows -F (relative to the list) and -f (relative to the working folder)
+    seen = seen if seen is not None else set()
+    sources = []
+    path = path.resolve()
+    if path in seen:
+        return sources
+    seen.add(path)
+    words = shlex.split(path.read_text(), comments=True)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-F", "-f") and index + 1 < len(words):
+            base = path.parent if word == "-F" else ROOT
+            sources += filelist_sources(base / words[index + 1], seen)
+            index += 2
+            continue
+        if not word.startswith("-") and not word.startswith("+"):
+            sources.append((path.parent / word).resolve())
+        index += 1
+    return sources
+
+
+def read_exclusions():
+    exclusions = {}
+    if not EXCLUSIONS.exists():
+        return exclusions
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/[\w.]+):(\d+)\s+(\S.*)", line)
+        if not match:
+            sys.exit(f"exclusions.txt:{number}: expected 'rtl/FILE:LINE reason'")
+        exclusions[(match[1], int(match[2]))] = match[3]
+    return exclusions
+
+
+def build(top, filelist, out, jobs, reuse):
+    sources = filelist_sources(ROOT / filelist)
+    extra = [str(COVER_FILE)] if any(s.name == "kfl_top.sv" for s in sources) else []
+    obj = out / "obj"
+    if reuse and (obj / "sim").exists():
+        return top, True, 0.0, bool(extra)
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    start = time.monotonic()
+    verilate = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
+                "--coverage-user", "-Wno-fatal", "--x-initial", "unique",
+                "-F", filelist] + extra + ["--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+    steps = [verilate]
+
+    # a testbench whose tasks inline into one huge coroutine gives a single source
+    # file that takes many minutes to optimize, so that file alone is built at -O0,
+    # and precompiled headers are left out because their flags must match every file
+    def make_steps():
+        mk = f"V{top}.mk"
+        large = sorted(p.with_suffix(".o").name for p in obj.glob(f"V{top}*.cpp")
+                       if p.stat().st_size > LARGE_SOURCE)
+        result = []
+        if large:
+            result.append(["make", "-C", str(obj), "-f", mk, "-j", str(jobs),
+                           "OPT_FAST=-O0", "OPT_SLOW=-O0"] + NO_PCH + large)
+        result.append(["make", "-C", str(obj), "-f", mk, "-j", str(jobs),
+                       "OPT_FAST=-O1", "OPT_SLOW=-O0"] + NO_PCH)
+        return result
+
+    text = []
+    ok = True
+    for index in range(2):
+        for cmd in steps:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                                  stderr=subprocess.STDOUT, text=True)
+            text.append(" ".join(cmd) + "\n" + proc.stdout)
+            if proc.returncode != 0:
+                ok = False
+                break
+        if not ok or index == 1:
+            break
+        steps = make_steps()
+    log.write_text("\n".join(text))
+    ok = ok and (obj / "sim").exists()
+    return top, ok, time.monotonic() - start, bool(extra)
+
+
+def run(test, binary, out, timeout):
+    args = []
+    for word in test["args"]:
+        if word == "randinit":
+            args.append("+verilator+rand+reset+2")
+        else:
+            args.append(word)
+    data = out / f"{test['name']}.dat"
+    data.unlink(missing_ok=True)
+    # an error does not stop the run, so that a failing test still writes its
+    # data, and every error line in the log fails the run instead
+    cmd = [str(binary), f"+verilator+seed+{test['seed']}", "+verilator+error+limit+1000000",
+           f"+verilator+coverage+file+{data}"] + args
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout)
+        text, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as expired:
+        text = expired.stdout.decode(errors="replace") if expired.stdout else ""
+        text += f"\nwall-clock time-out after {timeout} s\n"
+        code = -1
+    (out / f"{test['name']}.log").write_text(" ".join(cmd) + "\n" + text)
+    passed = (code == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
+              and re.search(r"^TEST FAILED", text, re.M) is None
+              and re.search(r"%Error", text) is None)
+    return test["name"], passed, code, time.monotonic() - start, data if data.exists() else None
+
+
+def parse_points(path):
+    # each record is C '<\1key\2value...>' count
+    points = []
+    for raw in path.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            if raw.startswith("#") or not raw.strip():
+                continue
+            sys.exit(f"{path}: unparsed line: {raw[:80]}")
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            sys.exit(f"{path}: unparsed line: {raw[:80]}")
+        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
+        points.append((fields, int(match[2])))
+    return points
+
+
+def relative(name):
+    path = pathlib.Path(os.path.normpath(name))
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def cover_names():
+    names = re.findall(r"^\s*(cp_\w+)\s*:\s*$", COVER_FILE.read_text(), re.M)
+    if not names:
+        sys.exit(f"no cover points found in {relative(COVER_FILE)}")
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--reuse-builds", action="store_true",
+                        help="run the simulators already built under --out")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report again from the merged data of the last run")
+    opts = parser.parse_args()
+
+    out = ROOT / opts.out
+    tests = read_lists()
+    if not tests:
+        sys.exit("no test lists in dv/tests")
+    known = read_known()
+    exclusions = read_exclusions()
+    failures = []
+
+    merged = out / "merged.dat"
+    merged_known = []
+    merged_runs = []
+    if opts.report_only:
+        if not merged.exists():
+            sys.exit(f"error: {relative(merged)} is missing, run without --report-only first")
+        print(f"report from {relative(merged)} of the last run, "
+              "whose build and run results are not checked again here")
+    else:
+        # builds, one per testbench top
+        tops = {}
+        for test in tests:
+            if tops.setdefault(test["top"], test["filelist"]) != test["filelist"]:
+                sys.exit(f"{test['name']}: top {test['top']} is listed with two file lists")
+        built = {}
+        per_build = max(1, opts.jobs // len(tops))
+
+        def finish_run(future):
+            name, passed, code, seconds, data = future.result()
+            if passed and data:
+                state = "pass"
+                merged_runs.append(data)
+            elif name in known:
+                # a listed failure still counts where it ran to its end
+                state = "known failure"
+                if data:
+                    merged_runs.append(data)
+                    merged_known.append(name)
+            else:
+                state = "FAIL"
+                failures.append(f"run of {name} failed (exit {code})")
+            if passed and not data:
+                failures.append(f"run of {name} wrote no coverage data")
+            print(f"{state:13s} {name:28s} {seconds:7.1f} s  exit {code}", flush=True)
+
+        # each top's runs start as soon as its build is done
+        with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runs, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=len(tops)) as builds:
+            futures = [builds.submit(build, top, filelist, out / top, per_build,
+                                      opts.reuse_builds)
+                       for top, filelist in tops.items()]
+            pending = []
+            for future in concurrent.futures.as_completed(futures):
+                top, ok, seconds, bound = future.result()
+                note = ", cover points bound" if bound else ""
+                print(f"build {'ok' if ok else 'FAILED':6s} {top:16s} {seconds:7.1f} s{note}",
+                      flush=True)
+                if not ok:
+                    failures.append(f"build of {top} failed, see {opts.out}/{top}/build.log")
+                    continue
+                built[top] = out / top / "obj" / "sim"
+                for test in tests:
+                    if test["top"] == top:
+                        pending.append(runs.submit(run, test, built[top], out / top, opts.timeout))
+            for future in concurrent.futures.as_completed(pending):
+                finish_run(future)
+        for test in tests:
+            if test["top"] not in built:
+                failures.append(f"run of {test['name']} not started, its build failed")
+
+        if not merged_runs:
+            for item in failures:
+                print(f"error: {item}")
+            sys.exit("error: no run wrote coverage data, so nothing was measured")
+
+        # merge and annotate with the stock tool
+        subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in merged_runs],
+                       cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
+                        "--annotate-min", "1", str(merged)],
+                       cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+
+    # points of rtl/ files, summed over instances and tests
+    counts = collections.defaultdict(int)
+    user = collections.defaultdict(int)
+    for fields, count in parse_points(merged):
+        page = fields.get("page", "")
+        if page.startswith("v_user"):
+            user[fields.get("o", "")] += count
+            continue
+        name = relative(fields.get("f", ""))
+        if not name.startswith("rtl/"):
+            continue
+        kind = fields.get("t", "")
+        if kind not in ("line", "branch"):
+            sys.exit(f"unknown point type '{kind}' at {name}:{fields.get('l')}")
+        key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
+        counts[key] += count
+    if not counts:
+        sys.exit("no rtl/ points in the merged data")
+
+    used_exclusions = set()
+    totals = {kind: collections.Counter() for kind in ("line", "branch")}
+    missed = collections.defaultdict(list)
+    unhit_lines = {(name, line) for (name, line, *_), count in counts.items() if count == 0}
+    for key, count in sorted(counts.items()):
+        name, line, _, kind, comment = key
+        excluded = (name, line) in exclusions
+        if excluded:
+            used_exclusions.add((name, line))
+        if count > 0:
+            totals[kind]["hit"] += 1
+            totals[kind]["all"] += 1
+        elif excluded:
+            totals[kind]["excluded"] += 1
+        else:
+            totals[kind]["all"] += 1
+            missed[name].append((line, kind, comment))
+    # an exclusion whose every point was hit is reported, so that it can be removed
+    excluded_hit = [f"{name}:{line}" for name, line in sorted(used_exclusions)
+                    if (name, line) not in unhit_lines]
+    stale = sorted(set(exclusions) - used_exclusions)
+    for name, line in stale:
+        failures.append(f"exclusion {name}:{line} matches no coverage point")
+
+    def percent(kind):
+        total = totals[kind]["all"]
+        return 100.0 * totals[kind]["hit"] / total if total else 0.0
+
+    # report
+    sources = {}
+    report = []
+    if not opts.report_only:
+        report.append(f"runs merged: {len(merged_runs)} of {len(tests)}")
+    if merged_known:
+        report.append(f"known failures merged: {' '.join(sorted(merged_known))}")
+    for kind in ("line", "branch"):
+        report.append(f"{kind} points: {totals[kind]['hit']} hit of {totals[kind]['all']}, "
+                      f"{totals[kind]['excluded']} excluded, {percent(kind):.1f}%")
+    report.append("")
+    report.append("uncovered points (file:line type comment, source):")
+    for name in sorted(missed):
+        if name not in sources:
+            sources[name] = (ROOT / name).read_text().splitlines()
+        report.append(f"  {name} ({len(missed[name])})")
+        for line, kind, comment in missed[name]:
+            text = sources[name][line - 1].strip() if line <= len(sources[name]) else ""
+            report.append(f"    {line:5d} {kind:6s} {comment:9s} {text[:70]}")
+    for item in excluded_hit:
+        report.append(f"excluded but hit, counted as covered: {item}")
+
+    names = cover_names()
+    hit = [n for n in names if user.get(n, 0) > 0]
+    report.append("")
+    report.append("cover points:")
+    for name in names:
+        state = f"{user[name]:10d}" if name in user else "   no data"
+        report.append(f"  {name:28s} {state}")
+    (out / "report.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+
+    lines_pct, branches_pct = percent("line"), percent("branch")
+    if lines_pct < TARGET_LINES:
+        failures.append(f"line coverage {lines_pct:.1f}% is under {TARGET_LINES:.0f}%")
+    if branches_pct < TARGET_BRANCHES:
+        failures.append(f"branch coverage {branches_pct:.1f}% is under {TARGET_BRANCHES:.0f}%")
+    if len(hit) < len(names):
+        failures.append(f"{len(names) - len(hit)} cover points not hit")
+    for item in failures:
+        print(f"error: {item}")
+    print(f"METRIC coverage_lines={lines_pct:.1f} coverage_branches={branches_pct:.1f} "
+          f"cover_points_hit={len(hit)}/{len(names)}")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
