@@ -554,7 +554,9 @@ T_DEAD, and CI is CONV_INTERVAL.
    * - C8
      - ``CI >= CONV_TIMEOUT + 1``
    * - C9
-     - ``CI >= 36 * SCK_HALF + CAPTURE_DELAY + 4``, ``SCK_HALF >= 1``,
+     - ``CI >= 36 * SCK_HALF + CAPTURE_DELAY + 7`` (the readout time plus
+       three ticks, so that the converter's accepted conversion times below
+       are never an empty range), ``SCK_HALF >= 1``,
        ``2 <= CAPTURE_DELAY <= 2 * SCK_HALF + 1``
    * - C10
      - ``MOD_HALF >= 1``, ``MOD_BLANK < MOD_HALF``

@@ -217,10 +217,10 @@ module kfl_alu
     // C8, CI - CONV_TIMEOUT - 1
     '{dst: OP_CHK, a: OP_STG_TIMEOUT, b: OP_ZERO, c: OP_STG_CI, sign: SignNot, default: '0},
 
-    // C9, CI - 36 SCK_HALF - CAPTURE_DELAY - 4
+    // C9, CI - 36 SCK_HALF - CAPTURE_DELAY - 7
     '{dst: OP_T0, a: OP_STG_SCK_HALF, b: OP_IMM, c: OP_STG_CAPTURE, mul: 1'b1,
       imm: ImmW'(36), default: '0},
-    '{dst: OP_T0, a: OP_IMM, b: OP_ZERO, c: OP_T0, imm: ImmW'(3), default: '0},
+    '{dst: OP_T0, a: OP_IMM, b: OP_ZERO, c: OP_T0, imm: ImmW'(6), default: '0},
     '{dst: OP_CHK, a: OP_T0, b: OP_ZERO, c: OP_STG_CI, sign: SignNot, default: '0},
 
     // C9, 2 SCK_HALF + 1 - CAPTURE_DELAY

@@ -246,7 +246,7 @@ package kfl_ctl_model_pkg;
       fail[7] = 1'b1;
     if (c.n_las == 0 && c.dark_lead + p + k + c.det_delay < c.ci) fail[7] = 1'b1;
     if (c.ci < c.timeout + 1) fail[8] = 1'b1;
-    if (c.ci < 36 * c.sck_half + c.capture + 4 || c.sck_half < 1 || c.capture < 2 ||
+    if (c.ci < 36 * c.sck_half + c.capture + 7 || c.sck_half < 1 || c.capture < 2 ||
         c.capture > 2 * c.sck_half + 1)
       fail[9] = 1'b1;
     if (mod_half < 1 || mod_blank >= mod_half) fail[10] = 1'b1;
@@ -430,7 +430,9 @@ package kfl_ctl_model_pkg;
     bit     slew_armed;
     bit     slew_active;
 
+    bit     step_armed;
     bit     step_pending;
+    int     step_wraps;
     longint step_ticks;
     longint step_fine;
     bit     sec_pending;
@@ -466,7 +468,9 @@ package kfl_ctl_model_pkg;
       armed_ticks = 0;
       slew_armed = 0;
       slew_active = 0;
+      step_armed = 0;
       step_pending = 0;
+      step_wraps = 0;
       sec_pending = 0;
       pps_left = 0;
       pps_rise = 0;
@@ -495,12 +499,15 @@ package kfl_ctl_model_pkg;
       if (sec_pending) sec = sec_value;
       if (pps_left > 0) pps_left--;
       pps_rise = wrapped && !step_pending;
+      if (wrapped && step_pending) step_wraps++;
       if (pps_rise) begin
         wraps++;
         pps_left = width;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
       end
-      step_pending = 0;
+      // a step takes the update at the end of the tick after its access
+      step_pending = step_armed;
+      step_armed = 0;
       sec_pending = 0;
       tps = tps_next;
     endfunction

@@ -8,9 +8,7 @@ module tb_ctl;
   localparam time Period = 2353;
   localparam int MaxReports = 12;
 
-  // odd on purpose: after a readout that ends on a 0 bit the block takes that stale low level
-  // for the next end of conversion, which even_code_boundary shows
-  localparam logic [17:0] DefaultCode = 18'd131073;
+  localparam logic [17:0] DefaultCode = 18'd131072;
   localparam bit [4:0] IrqLockBit = 0;
   localparam bit [4:0] IrqUnlockBit = 1;
   localparam bit [4:0] IrqAdcFaultBit = 2;
@@ -203,7 +201,7 @@ module tb_ctl;
         end
         AddrCmd: begin
           if (strb[1] && data[CmdTodStep]) begin
-            tod.step_pending = 1;
+            tod.step_armed = 1;
             tod.step_ticks = sext32(step_ticks_reg);
             tod.step_fine = longint'(step_fine_reg[3:0]);
           end
@@ -901,12 +899,12 @@ module tb_ctl;
     rule_case("C8 timeout 168", 1, AddrAdcConv, adc_conv(170, 168));
     rule_case("C8 timeout 170", 0, AddrAdcConv, adc_conv(170, 170));
 
-    // one conversion a window, because no converter meets a 151-tick interval with this readout
-    rule_case("C9 readout 151", 1, AddrAdcConv, adc_conv(151, 150), AddrAdcSpi, adc_spi(4, 3),
+    // interval at the C9 limit for SCK_HALF 4, one conversion a window
+    rule_case("C9 readout 154", 1, AddrAdcConv, adc_conv(154, 150), AddrAdcSpi, adc_spi(4, 3),
               AddrDetWin, window(1, 10), AddrLasWin, window(1, 100));
-    rule_case("C9 readout 150", 1, AddrAdcConv, adc_conv(151, 150), AddrAdcSpi, adc_spi(4, 2),
+    rule_case("C9 readout 153", 1, AddrAdcConv, adc_conv(154, 150), AddrAdcSpi, adc_spi(4, 2),
               AddrDetWin, window(1, 10), AddrLasWin, window(1, 100));
-    rule_case("C9 readout 152", 0, AddrAdcConv, adc_conv(151, 150), AddrAdcSpi, adc_spi(4, 4),
+    rule_case("C9 readout 155", 0, AddrAdcConv, adc_conv(154, 150), AddrAdcSpi, adc_spi(4, 4),
               AddrDetWin, window(1, 10), AddrLasWin, window(1, 100));
     rule_case("C9 sck_half 1", 1, AddrAdcSpi, adc_spi(1, 3));
     rule_case("C9 sck_half 2", 1, AddrAdcSpi, adc_spi(2, 3));
@@ -1301,10 +1299,11 @@ module tb_ctl;
     // step in the update that wraps
     $display("tick %0d: %s", now_tick(), "step in the update that wraps");
     wr(AddrStepTicks, 100);
-    align_tod(tps - 1, 2);
+    align_tod(tps - 2, 2);
     command(CmdTodStep);
     $display("tick %0d: TOD_STEP in the wrapping update, no 1PPS expected", last_access_tick);
     tod_read();
+    if (tod.step_wraps == 0) fail("testbench: the step did not fall in a wrapping update");
 
     // seconds load, alone and in the wrapping update
     $display("tick %0d: %s", now_tick(), "seconds load, alone and in the wrapping update");

@@ -336,7 +336,7 @@ module tb_alu;
     if (nl > 0) f[7] = p - ld - (nl - 1) * ci + k + dd < ci;
     else f[7] = dl + p + k + dd < ci;
     f[8] = ci < to + 1;
-    f[9] = ci < 36 * sh + cd + 4;
+    f[9] = ci < 36 * sh + cd + 7;
     return f;
   endfunction
 
@@ -712,7 +712,7 @@ module tb_alu;
     longint sh, cd, ci, to, nd, dd, nl, ld, p, dl, k, settle, g, x, e, need;
     sh = rnd_range(1, 7);
     cd = rnd_range(2, (2 * sh + 1 > 15) ? 15 : 2 * sh + 1);
-    ci = 36 * sh + cd + 4 + ((r == 9) ? d : rnd_range(0, 300));
+    ci = 36 * sh + cd + 7 + ((r == 9) ? d : rnd_range(0, 300));
     if (ci > 1023 || ci < 1) return 0;
     to = (r == 8) ? ci - 1 - d : rnd_range(0, ci - 1);
     if (to < 0 || to > 1023) return 0;
