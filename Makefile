@@ -9,7 +9,7 @@ JOBS     ?= $(shell nproc)
 export SIM_CMD
 export SIM_RANDINIT
 
-.PHONY: all ci lint elab test synth coverage formal mutants clean
+.PHONY: all ci lint elab loop-tf test synth coverage formal mutants clean
 
 all: ci
 
@@ -24,7 +24,11 @@ lint:
 elab:
 	$(ELAB_CMD)
 
-test:
+# expected closed-loop response, computed from the loop's transfer function
+loop-tf:
+	python3 dv/model/loop_tf.py --out build/loop_tf/expected.txt
+
+test: loop-tf
 	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test
 
 synth:
@@ -34,7 +38,7 @@ synth:
 	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
 	python3 syn/report.py $(BUILD)/syn
 
-coverage:
+coverage: loop-tf
 	python3 dv/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
 
 # units whose share of the mutation table runs, added as each unit's own tests pass
