@@ -333,7 +333,11 @@ Modes
    * - SWEEP
      - SWEEP for each valid pattern, DRIFT; lock detector held
 
-Every mode change takes effect at the end of the last tick of a pattern. Mode
+Every mode change takes effect at the end of the last tick of a pattern. Every
+change except a loss of lock and the end of a successful sweep folds the
+proportional term into the integrator (``i = y``, which equals
+``sat33(i + P)``) and sets P to 0, so y does not step and no stale P reaches
+the first DRIFT of the new mode. Mode
 commands (``CMD.GO``, ``CMD.HOLD``, ``CMD.SWEEP``, ``CMD.STOP``) are held until
 then. GO enters ACQUIRE from IDLE or HOLDOVER. HOLD enters HOLDOVER from
 ACQUIRE, LOCKED or SWEEP. SWEEP enters SWEEP from any mode but IDLE. STOP
@@ -355,9 +359,8 @@ lock never restores a value older than the current lock. Both counters clear
 on every mode change. A mode command that takes effect at the same boundary
 wins, and then there is no restore and no ``UNLOCK``.
 
-Holdover. Entry raises ``HOLDOVER``, folds the proportional term into the
-integrator (``i = y``, which equals ``sat33(i + P)``) and sets P to 0, so y
-does not step. From then on only DRIFT runs, which gives ``y = i``. Holdover is
+Holdover. Entry raises ``HOLDOVER`` and folds the proportional term into the
+integrator, so y does not step. From then on only DRIFT runs, which gives ``y = i``. Holdover is
 also entered automatically, with ``CTRL.AUTO_HOLD`` set, after ``FAULT_CNT``
 consecutive invalid patterns in ACQUIRE or LOCKED. GO leaves HOLDOVER for
 ACQUIRE with i and d as they are.
@@ -365,8 +368,8 @@ ACQUIRE with i and d as they are.
 Reacquisition sweep. The sweep searches with the interrogation frequency only.
 The sweep offset o is a register of its own that WORD adds to the
 interrogation word in place of the detuning; y stays on the output word and
-keeps its drift. On entry P is set to 0 and y to i (after the last-good restore
-when the entry follows loss of lock). Candidate offsets are taken in the order
+keeps its drift. On entry the proportional term is folded into i, or, when the entry
+follows loss of lock, i, d and y come from the last-good restore. Candidate offsets are taken in the order
 0, +s, -s, +2s, -2s, ... , +span*s, -span*s (``SWEEP_STEP`` = s,
 ``SWEEP_CFG.SPAN``). Each candidate is held for ``SWEEP_CFG.DWELL`` valid
 patterns, so dropped patterns are repeated at the same offset, and the levels
@@ -375,8 +378,9 @@ largest sum wins; on equal sums the earlier candidate stays. After the last
 candidate, when the best sum is at least ``SWEEP_MIN``, ``i = sat33(i + o_best)``,
 ``y = i``, o returns to 0, and the mode becomes ACQUIRE. Otherwise the sweep
 restarts from candidate 0 and ``UNLOCK`` is raised again. Entry to SWEEP and to
-ACQUIRE clears ``A_c``, both pattern registers, the valid-pattern counts and
-the lock counters, and starts at step 0.
+ACQUIRE clears both lock-in sums (``A_c`` and ``A_l``), both pattern
+registers, both valid-pattern counts and the lock counters, and starts at
+step 0.
 
 The sweep works because the central fringe is the brightest one under the CPT
 envelope. The level at the +/-Δ operating point cannot tell the central fringe

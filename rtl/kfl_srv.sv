@@ -450,14 +450,14 @@ module kfl_srv
         i_clamp_q <= 1'b0;
         d_clamp_q <= 1'b0;
         y_clamp_q <= 1'b0;
-      end else if (enter_hold) begin
-        fint_q    <= y_q;
-        pterm_q   <= '0;
-        i_clamp_q <= 1'b0;
-      end else if (enter_sweep || (enter_acquire && mode_q == MODE_SWEEP)) begin
+      end else if (enter_acquire && mode_q == MODE_SWEEP) begin
         y_q       <= fint_q;
         pterm_q   <= '0;
         y_clamp_q <= 1'b0;
+      end else if (enter_hold || enter_sweep || enter_acquire) begin
+        fint_q    <= y_q;
+        pterm_q   <= '0;
+        i_clamp_q <= 1'b0;
       end
     end else begin
       if (accept && (use_servo || use_sweep) && !drop_q) err_q <= pat_i.value;
