@@ -32,13 +32,14 @@ covers the case; where that test does not exist yet, the row says so.
      - high
      - DRIFT runs once per pattern in every servo mode, dropped patterns
        included, and d is a rate per pattern.
-     - holdover test at P = 1 and P = 4 (not written yet)
+     - ``holdover_p1``, ``holdover_p4``
    * - R3
      - A 2-tick GUARD was accepted: the word load fell into DARK and the dark
        conversion collided with the previous cycle's last conversion.
      - high
      - Commit rules C1, C2, C6 and C7 in ticks, checked by CHECK.
-     - ``commit_rules``; assertion that load strobes fall only in GUARD
+     - ``commit_rules``, ``dense_dead_min``; assertion in ``kfl_syn`` that the
+       load strobes fall only in GUARD
    * - R4
      - The sweep left sweep levels in the lock-in sum and ended mid-pattern,
        and with Δ = 0 the lock detector declared lock during the sweep.
@@ -46,7 +47,7 @@ covers the case; where that test does not exist yet, the row says so.
      - Entry to SWEEP and ACQUIRE clears the sums, counts and lock counters
        and starts at step 0. Dwell in whole valid patterns. Lock detector held
        in SWEEP.
-     - sweep tests (not written yet)
+     - ``sweep_step`` (no LOCK during the sweep, relock), ``sweep_restart``
    * - R5
      - After a step of three half-widths the loop integrated onto the side
        fringe and never declared loss of lock.
@@ -54,7 +55,7 @@ covers the case; where that test does not exist yet, the row says so.
      - No integration on updates above ``UNLOCK_THR``. Last-good i and d
        restored on loss of lock. The sweep finds the central fringe by peak
        level with Δ = 0.
-     - plant-step test (not written yet)
+     - ``sweep_step``: UNLOCK, sweep and relock on the central fringe
    * - R6
      - With a fractional DETECT length the window held 10 or 11 samples
        depending on the fine code, which biased the lock-in.
@@ -62,42 +63,43 @@ covers the case; where that test does not exist yet, the row says so.
      - Sample counts ``N_DET`` and ``N_LAS`` are configured and scheduled from
        the window's coarse start. C4 and C5 check that the last conversion
        fits the shorter length.
-     - ``edges_2000`` (counts conversions per window)
+     - ``edges_2000`` and ``edges_rand`` (conversions per window counted)
    * - R7
      - The dark correction of the laser sum counted weighted samples instead
        of the signed weight sum.
      - medium
      - Superseded by S6: the weights always balance, so no dark term is
        subtracted.
-     - laser test with a dark offset (not written yet)
+     - ``las_acquire`` (dark offset), ``las_unbalanced``
    * - R8
      - Conversion (about 110 ticks) plus readout (about 80) exceeded the
        170-tick interval, so 2.5 MSPS faulted.
      - high
      - The readout of one conversion overlaps the next conversion. C8 and C9
        bound timeout and readout. ``DEAD_MIN`` adds one interval.
-     - ``lock_acq`` (110-tick conversion at 170-tick interval, no faults)
+     - ``dense_timing`` (110-tick conversion at a 170-tick interval, no
+       faults, every word on time)
    * - R9
      - A 48-bit add with a per-micro-op clamp and flags in one stage needed
        about the whole 2.35 ns period.
      - medium
      - Clamp, range test and flags sit in the write stage, taken from the
        exact sum.
-     - ``make synth`` setup slack
+     - ``make synth`` and ``make release`` setup slack
    * - S1
      - Loss of lock restored i but kept the large proportional term P, and
        holdover entry then folded it into i, so holdover ran off frequency.
      - high
      - P is set to 0 at loss of lock, after every fold and on entry to SWEEP
        and ACQUIRE.
-     - holdover-after-unlock test (not written yet)
+     - ``unlock_hold``
    * - S2
      - One lost conversion during the sweep shortened the central candidate's
        sum, so a side fringe won.
      - high
      - The dwell counts valid patterns only, so dropped patterns are repeated
        at the same offset and every compared sum has the same length.
-     - sweep test with a lost conversion (not written yet)
+     - ``sweep_conv_lost``
    * - S3
      - The sweep stepped y itself, which moved the output word and the 1PPS
        by the sweep offset.
@@ -105,15 +107,14 @@ covers the case; where that test does not exist yet, the row says so.
      - The sweep offset is a register of its own that only the interrogation
        word carries. y keeps the last-good value and its drift, and the
        winning offset is added to i at the end.
-     - sweep test checking the output word (not written yet)
+     - ``sweep_step`` (the output word moves by the drift alone)
    * - S4
      - A commit in mid lock-in period left sums and counts of the old
        configuration in use.
      - medium
      - Apply clears both lock-in sums, both pattern registers and both
        valid-pattern counts.
-     - ``commit_boundary`` (partly); loop test with a commit while locked
-       (not written yet)
+     - ``commit_locked``
    * - S5
      - Subtracting ``N_DET`` times one dark sample added that sample's noise
        ``N_DET`` times to every window.
@@ -128,4 +129,62 @@ covers the case; where that test does not exist yet, the row says so.
      - high
      - Samples outside complete +/- group pairs get weight 0, so the weights
        always balance and the laser sum needs no dark term.
-     - laser test with unbalanced settings (not written yet)
+     - ``las_unbalanced``, ``las_lag_blank``
+
+Findings during design and verification
+---------------------------------------
+
+The specification was also corrected where building or testing a unit showed
+a case that the review had not worked through. Each correction below came
+with a change to the design or its models and is covered by the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - Rule C1 accepted ``GUARD = LOAD_OFFSET`` with ``SETTLE = 0``, which put
+       the port load tick in the first PUMP tick.
+     - medium
+     - ``SETTLE >= 1`` is a range check of the commit.
+     - ``commit_rules``
+   * - F2
+     - A readout that ended on a 0 bit left that 0 in the data-line
+       synchronizer, and the next conversion took it for its end of
+       conversion.
+     - high
+     - The select line stays high until the synchronized data line shows the
+       released level.
+     - ``commit_boundary`` with a mid-scale code whose last bit is 0
+   * - F3
+     - Rules C8 and C9 accepted settings for which no converter conversion
+       time fits between the timeout and the overlapped readout.
+     - medium
+     - C9 requires three ticks of margin over the readout time.
+     - ``commit_rules``, ``alu_check``
+   * - F4
+     - A loss of lock soon after lock restored i and d from an older lock or
+       from reset, because the last-good copy was only taken on later good
+       updates.
+     - medium
+     - Entry to LOCKED primes the last-good registers.
+     - ``sweep_step``
+   * - F5
+     - A mode change out of IDLE or by command kept a stale proportional term,
+       so the first DRIFT of the new mode stepped y.
+     - medium
+     - Every mode change except loss of lock and sweep success folds P into
+       i.
+     - ``sweep_restart``, ``stop_idle``
+   * - F6
+     - The order of the loss-of-lock restore and that pattern's DRIFT was not
+       stated, and the reference model and the design took opposite orders.
+     - low
+     - Loss of lock takes effect at the end of the pattern, after its DRIFT,
+       and the restore discards it.
+     - ``sweep_step``, ``sweep_conv_lost``
