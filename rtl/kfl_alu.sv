@@ -256,15 +256,15 @@ module kfl_alu
 
   function automatic logic [PcW-1:0] start_pc(kfl_routine_e routine);
     unique case (routine)
-      R_WORD: return PcWord;
-      R_CLK_WIN: return PcClkWin;
-      R_LAS_WIN: return PcLasWin;
-      R_SERVO: return PcServo;
-      R_DRIFT: return PcDrift;
-      R_SWEEP: return PcSweep;
-      R_LAS_SRV: return PcLasSrv;
-      R_CHECK: return PcCheck;
-      default: return PcIdle;
+      R_WORD: start_pc = PcWord;
+      R_CLK_WIN: start_pc = PcClkWin;
+      R_LAS_WIN: start_pc = PcLasWin;
+      R_SERVO: start_pc = PcServo;
+      R_DRIFT: start_pc = PcDrift;
+      R_SWEEP: start_pc = PcSweep;
+      R_LAS_SRV: start_pc = PcLasSrv;
+      R_CHECK: start_pc = PcCheck;
+      default: start_pc = PcIdle;
     endcase
   endfunction
 
@@ -275,12 +275,12 @@ module kfl_alu
 
   function automatic logic gate_pass(logic [2:0] gate, logic [NumFlags-1:0] flags);
     unique case (gate)
-      GateNotFirst: return !flags[FlagFirst];
-      GateClose: return flags[FlagClose];
-      GateAux: return flags[FlagAux];
-      GateNotAux: return !flags[FlagAux];
-      GateAlways: return 1'b1;
-      default: return 1'b1;
+      GateNotFirst: gate_pass = !flags[FlagFirst];
+      GateClose: gate_pass = flags[FlagClose];
+      GateAux: gate_pass = flags[FlagAux];
+      GateNotAux: gate_pass = !flags[FlagAux];
+      GateAlways: gate_pass = 1'b1;
+      default: gate_pass = 1'b1;
     endcase
   endfunction
 
@@ -288,10 +288,10 @@ module kfl_alu
   function automatic logic [AluW-1:0] own_operand(kfl_opnd_e addr, logic [ImmW-1:0] imm,
                                                   logic [AluW-1:0] t0, logic [AluW-1:0] t1);
     unique case (addr)
-      OP_IMM:  return AluW'($signed(imm));
-      OP_T0:   return t0;
-      OP_T1:   return t1;
-      default: return '0;
+      OP_IMM:  own_operand = AluW'($signed(imm));
+      OP_T0:   own_operand = t0;
+      OP_T1:   own_operand = t1;
+      default: own_operand = '0;
     endcase
   endfunction
 
