@@ -380,7 +380,7 @@ module kfl_srv
       // prime the restore point, so an early loss of lock never falls back
       // to an older lock or to the reset value
       if (mode_d == MODE_LOCKED) begin
-        good_fint_q  <= fint_q;
+        good_fint_q  <= y_q;
         good_drift_q <= drift_q;
       end
     end else begin
@@ -454,7 +454,7 @@ module kfl_srv
         y_q       <= fint_q;
         pterm_q   <= '0;
         y_clamp_q <= 1'b0;
-      end else if (enter_hold || enter_sweep || enter_acquire) begin
+      end else begin
         fint_q    <= y_q;
         pterm_q   <= '0;
         i_clamp_q <= 1'b0;
