@@ -84,6 +84,10 @@ module kfl_adc_model (
       $error("adc: CNV rose while conversion %0d was running", conv_id);
     cnv_rise_time = $realtime;
     conv_id = conv_id + 1;
+
+    // a result that was never read out is lost at the next sample
+    if (!reading) result_ready = 1'b0;
+
     sample_code = code_i;
     dropped = (drop_i === 1'b1);
     converting = 1'b1;

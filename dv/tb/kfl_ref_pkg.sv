@@ -113,6 +113,7 @@ package kfl_ref_pkg;
     longint err = 0;
     longint last_fint = 0;
     longint last_drift = 0;
+    bit lock_lost = 1'b0;
     int lock_count = 0;
     int unlock_count = 0;
     int invalid_run = 0;
@@ -138,6 +139,7 @@ package kfl_ref_pkg;
     bit cmd_sweep = 1'b0;
     bit cmd_stop = 1'b0;
     bit auto_change = 1'b0;
+    bit sweep_found = 1'b0;
     kfl_mode_e auto_mode = MODE_IDLE;
 
     // raw interrupts and counters
@@ -152,6 +154,8 @@ package kfl_ref_pkg;
     real shadow_fint = 0.0;
     real shadow_drift = 0.0;
     real shadow_pterm = 0.0;
+    real shadow_last_fint = 0.0;
+    real shadow_last_drift = 0.0;
     real shadow_rc = 0.0;
     real shadow_ac = 0.0;
 
@@ -314,21 +318,21 @@ package kfl_ref_pkg;
           irq_raw[IrqLock] = 1'b1;
         end
       end else if (mode == MODE_LOCKED) begin
-        if (lock_pass) begin
-          last_fint = fint;
-          last_drift = drift;
-        end
+        if (lock_pass) save_last_good();
         unlock_count = unlock_fail ? unlock_count + 1 : 0;
         if (unlock_count >= unlock_cnt && !auto_change) begin
-          irq_raw[IrqUnlock] = 1'b1;
-          fint = last_fint;
-          drift = last_drift;
-          pterm = 0;
-          y = sat33(fint);
+          lock_lost = 1'b1;
           auto_change = 1'b1;
           auto_mode = auto_hold ? MODE_HOLDOVER : (auto_sweep ? MODE_SWEEP : MODE_ACQUIRE);
         end
       end
+    endfunction
+
+    function void save_last_good();
+      last_fint = fint;
+      last_drift = drift;
+      shadow_last_fint = shadow_fint;
+      shadow_last_drift = shadow_drift;
     endfunction
 
     function void drift_update();
@@ -364,6 +368,7 @@ package kfl_ref_pkg;
           if (!auto_change) begin
             auto_change = 1'b1;
             auto_mode = MODE_ACQUIRE;
+            sweep_found = 1'b1;
           end
         end else begin
           irq_raw[IrqUnlock] = 1'b1;
@@ -378,11 +383,14 @@ package kfl_ref_pkg;
     endfunction
 
     // mode change at the end of the last tick of a pattern
+    // a command that applies wins over a loss of lock or a sweep end at the same boundary
     function void boundary();
       kfl_mode_e next;
       bit change;
+      bit fold;
       next = mode;
       change = 1'b0;
+      fold = 1'b1;
       if (cmd_stop) begin
         next = MODE_IDLE;
         change = 1'b1;
@@ -398,34 +406,46 @@ package kfl_ref_pkg;
       end else if (auto_change) begin
         next = auto_mode;
         change = 1'b1;
+        if (lock_lost) begin
+          irq_raw[IrqUnlock] = 1'b1;
+          fint = last_fint;
+          drift = last_drift;
+          pterm = 0;
+          y = fint;
+          shadow_fint = shadow_last_fint;
+          shadow_drift = shadow_last_drift;
+          shadow_pterm = 0.0;
+          shadow_y = shadow_fint;
+          fold = 1'b0;
+        end
+        if (sweep_found) fold = 1'b0;
       end
       cmd_go = 1'b0;
       cmd_hold = 1'b0;
       cmd_sweep = 1'b0;
       cmd_stop = 1'b0;
       auto_change = 1'b0;
-      if (change) enter(next);
+      lock_lost = 1'b0;
+      sweep_found = 1'b0;
+      if (change) enter(next, fold);
     endfunction
 
-    function void enter(kfl_mode_e next);
+    function void enter(kfl_mode_e next, bit fold);
       lock_count = 0;
       unlock_count = 0;
       invalid_run = 0;
+      if (fold) begin
+        fint = y;
+        pterm = 0;
+        shadow_fint = shadow_y;
+        shadow_pterm = 0.0;
+      end
       case (next)
-        MODE_ACQUIRE: begin
-          clear_clock_channel();
-        end
-        MODE_HOLDOVER: begin
-          irq_raw[IrqHoldover] = 1'b1;
-          fint = y;
-          pterm = 0;
-          shadow_fint = shadow_y;
-          shadow_pterm = 0.0;
-        end
+        MODE_ACQUIRE: clear_channels();
+        MODE_LOCKED: save_last_good();
+        MODE_HOLDOVER: irq_raw[IrqHoldover] = 1'b1;
         MODE_SWEEP: begin
-          pterm = 0;
-          y = sat33(fint);
-          clear_clock_channel();
+          clear_channels();
           candidate = 0;
           magnitude = 0;
           offset = 0;
@@ -437,12 +457,21 @@ package kfl_ref_pkg;
       mode = next;
     endfunction
 
-    function void clear_clock_channel();
+    // apply clears the lock-ins and runs the laser servo once on the cleared sum
+    function void apply();
+      clear_channels();
+      laser_servo();
+    endfunction
+
+    function void clear_channels();
       ac = 0;
       rc = 0;
       valid_count = 0;
       shadow_ac = 0.0;
       shadow_rc = 0.0;
+      al = 0;
+      rl = 0;
+      las_count = 0;
     endfunction
 
     function longint int_word(int step);
@@ -450,6 +479,16 @@ package kfl_ref_pkg;
       if (mode == MODE_SWEEP) x = offset;
       else x = (step_weight(step) < 0) ? -delta : delta;
       return sat_u48(sat_u48(nominal + y) + x);
+    endfunction
+
+    function bit int_word_clamped(int step);
+      longint base;
+      longint x;
+      if (mode == MODE_SWEEP) x = offset;
+      else x = (step_weight(step) < 0) ? -delta : delta;
+      base = nominal + y;
+      if (base != sat_u48(base)) return 1'b1;
+      return (base + x) != sat_u48(base + x);
     endfunction
 
     function longint out_word();

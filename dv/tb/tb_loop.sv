@@ -48,6 +48,14 @@ module tb_loop;
   localparam logic [11:0] RegErrHi = 12'h11C;
   localparam logic [11:0] RegLasInt = 12'h120;
   localparam logic [11:0] RegLasWord = 12'h124;
+  localparam logic [11:0] RegTps = 12'h188;
+  localparam logic [11:0] RegPpsWidth = 12'h18C;
+
+  localparam int unsigned StatusISat = 9;
+  localparam int unsigned StatusDSat = 10;
+  localparam int unsigned StatusAlSat = 12;
+  localparam int unsigned StatusLzSat = 13;
+  localparam int unsigned StatusWordSat = 14;
 
   localparam int unsigned CmdCommit = 0;
   localparam int unsigned CmdGo = 1;
@@ -165,6 +173,8 @@ module tb_loop;
   int unsigned n_las = 0;
   int unsigned las_delay = 20;
   int unsigned mod_half = 2;
+  int unsigned mod_lag = 0;
+  int unsigned mod_blank = 0;
   int unsigned las_bias = 32768;
   int unsigned las_depth = 600;
   int unsigned las_gain = 32'h1200_0000;
@@ -227,10 +237,10 @@ module tb_loop;
     reg_write(RegAdcSpi, {20'd0, 4'(capture_delay), 5'd0, 3'(sck_half)});
     reg_write(RegDetWin, {6'd0, 10'(det_delay), 6'd0, 10'(n_det)});
     reg_write(RegLasWin, {6'd0, 10'(las_delay), 6'd0, 10'(n_las)});
-    reg_write(RegLasMod, {24'd0, 8'(mod_half)});
+    reg_write(RegLasMod, {8'd0, 8'(mod_blank), 8'(mod_lag), 8'(mod_half)});
     reg_write(RegLasDac, {16'(las_depth), 16'(las_bias)});
     reg_write(RegLasGain, las_gain);
-    reg_write(RegLiaCfg, {15'd0, model.clk_pol, 1'b0, 7'd1, 1'b0, 7'(model.p_clk)});
+    reg_write(RegLiaCfg, {15'd0, model.clk_pol, 1'b0, 7'(model.p_las), 1'b0, 7'(model.p_clk)});
     reg_write(RegNominalLo, nominal[31:0]);
     reg_write(RegNominalHi, {16'd0, nominal[47:32]});
     reg_write(RegDelta, 32'(model.delta));
@@ -247,6 +257,8 @@ module tb_loop;
     model.n_det = int'(n_det);
     model.n_las = int'(n_las);
     model.mod_half = int'(mod_half);
+    model.mod_lag = int'(mod_lag);
+    model.mod_blank = int'(mod_blank);
     model.las_bias = longint'(las_bias);
     model.las_depth = longint'(las_depth);
     model.las_mantissa = longint'(las_gain[23:0]);
@@ -263,10 +275,68 @@ module tb_loop;
     reg_read(RegIrqRaw, status);
     if (status[IrqCfgErr]) fail("commit refused with CFG_ERR");
 
-    // apply runs the laser servo once on a cleared sum
-    model.al = 0;
-    model.laser_servo();
+    model.apply();
   endtask
+
+  // settings loaded by a commit while the sequencer runs
+  bit apply_pending = 1'b0;
+  int staged_p_clk;
+  int staged_p_las;
+  longint staged_kp;
+  longint staged_ki;
+  longint staged_kd;
+  longint staged_lock_thr;
+  longint staged_unlock_thr;
+  longint staged_sweep_min;
+  int unsigned staged_las_depth;
+
+  task automatic stage_current();
+    staged_p_clk = model.p_clk;
+    staged_p_las = model.p_las;
+    staged_kp = model.kp_mantissa;
+    staged_ki = model.ki_mantissa;
+    staged_kd = model.kd_mantissa;
+    staged_lock_thr = model.lock_thr;
+    staged_unlock_thr = model.unlock_thr;
+    staged_sweep_min = model.sweep_min;
+    staged_las_depth = las_depth;
+  endtask
+
+  // the apply falls at the end of the pattern in progress, so this must be
+  // called early in a pattern
+  task automatic commit_running();
+    // verilator lint_off UNUSEDSIGNAL
+    // only PENDING and ARMED are looked at
+    logic [31:0] status;
+    // verilator lint_on UNUSEDSIGNAL
+    reg_write(RegLiaCfg, {15'd0, model.clk_pol, 1'b0, 7'(staged_p_las), 1'b0, 7'(staged_p_clk)});
+    reg_write(RegKp, {2'b00, 6'(model.kp_shift), 24'(staged_kp)});
+    reg_write(RegKi, {2'b00, 6'(model.ki_shift), 24'(staged_ki)});
+    reg_write(RegKd, {2'b00, 6'(model.kd_shift), 24'(staged_kd)});
+    reg_write(RegLockThr, 32'(staged_lock_thr));
+    reg_write(RegUnlockThr, 32'(staged_unlock_thr));
+    reg_write(RegSweepMin, 32'(staged_sweep_min));
+    reg_write(RegLasDac, {16'(staged_las_depth), 16'(las_bias)});
+    reg_write(RegCmd, 32'd1 << CmdCommit);
+    apply_pending = 1'b1;
+    reg_read(RegStatus, status);
+    if (!status[0] && !status[1]) fail("commit neither pending nor armed after CMD.COMMIT");
+  endtask
+
+  function automatic void apply_staged();
+    model.p_clk = staged_p_clk;
+    model.p_las = staged_p_las;
+    model.kp_mantissa = staged_kp;
+    model.ki_mantissa = staged_ki;
+    model.kd_mantissa = staged_kd;
+    model.lock_thr = staged_lock_thr;
+    model.unlock_thr = staged_unlock_thr;
+    model.sweep_min = staged_sweep_min;
+    las_depth = staged_las_depth;
+    model.las_depth = longint'(staged_las_depth);
+    model.apply();
+    apply_pending = 1'b0;
+  endfunction
 
   // plant and shadow state per cycle
   int light_pulses;
@@ -294,6 +364,9 @@ module tb_loop;
   real residual_pattern;
   real shadow_residual_pattern;
   event pattern_loaded;
+  event word_loaded;
+  int loaded_step;
+  bit word_clamped;
 
   // drop plan
   int drop_cycle = -1;
@@ -310,6 +383,71 @@ module tb_loop;
   function automatic real now_ticks();
     return $realtime / TickPs;
   endfunction
+
+  // time of day driven by the output words seen at the port
+  // the model starts at the first 1PPS after TPS is written, where the
+  // fraction is still 0 because no word has loaded yet
+  bit tod_on = 1'b0;
+  bit tod_synced = 1'b0;
+  longint tod_ticks;
+  longint tod_frac;
+  longint tod_inc;
+  longint tod_tps;
+  longint pps_width;
+  longint pps_rise_tick = -1;
+  int pps_fine_expected;
+  int pps_count;
+  int pps_fine_changes;
+  logic prev_pps = 1'b0;
+
+  localparam longint FracMask = (64'sd1 <<< 52) - 1;
+
+  task automatic tod_tick();
+    longint sum;
+    bit expect_high;
+    if (!tod_synced) begin
+      if (pps === 1'b1 && prev_pps === 1'b0) begin
+        tod_synced = 1'b1;
+        tod_ticks = 0;
+        tod_frac = 0;
+        tod_inc = 0;
+        pps_rise_tick = tick;
+        pps_fine_expected = 15;
+        pps_count = 0;
+        pps_fine_changes = 0;
+      end
+      prev_pps = pps;
+      if (!tod_synced) return;
+    end
+
+    // outputs of the update that ended the previous tick
+    expect_high = pps_rise_tick >= 0 && tick - pps_rise_tick < pps_width;
+    if (pps !== expect_high)
+      fail($sformatf("tick %0d: pps_o %b, time-of-day model %b", tick, pps, expect_high));
+    if (tick == pps_rise_tick) begin
+      if (int'(pps_fine) != pps_fine_expected)
+        fail($sformatf("tick %0d: pps_fine_o %0d, time-of-day model %0d", tick, pps_fine, pps_fine_expected));
+      pps_count++;
+    end
+    prev_pps = pps;
+
+    // update at the end of this tick
+    // the increment loaded in the port load tick is used from the next update on
+    sum = tod_frac + tod_inc;
+    tod_frac = sum & FracMask;
+    tod_ticks += 1 + (sum >>> 52);
+    if (tod_ticks >= tod_tps) begin
+      tod_ticks -= tod_tps;
+      pps_rise_tick = tick + 1;
+      if (tod_ticks == 0) begin
+        if (15 - int'(tod_frac >>> 48) != pps_fine_expected) pps_fine_changes++;
+        pps_fine_expected = 15 - int'(tod_frac >>> 48);
+      end else begin
+        pps_fine_expected = 0;
+      end
+    end
+    if (out_load === 1'b1) tod_inc = longint'($signed(out_word));
+  endtask
 
   // monitors on the falling edge, half a tick away from every flop
   logic prev_light;
@@ -340,6 +478,7 @@ module tb_loop;
 
     check_schedule();
     check_laser_word();
+    if (tod_on) tod_tick();
 
     // adc stimulus for the next conversion
     drive_adc(t);
@@ -457,6 +596,10 @@ module tb_loop;
       fail($sformatf("load %0d: laser word %0d load %b, model MID %0d", load_index, laser_word, laser_load,
                      model.las_mid));
 
+    word_clamped = model.int_word_clamped(step);
+    loaded_step = step;
+    ->word_loaded;
+
     syn.load(real'(longint'(int_word) - nominal), t);
     shadow_syn.load(model.shadow_int_word(step), t);
     load_index++;
@@ -549,6 +692,7 @@ module tb_loop;
       shadow_residual_pattern = 0.25 * (shadow_residual_cycle[0] + shadow_residual_cycle[1] +
                                         shadow_residual_cycle[2] + shadow_residual_cycle[3]);
       model.pattern_end();
+      if (apply_pending) apply_staged();
     end
     cycle_index++;
   endtask
@@ -622,6 +766,7 @@ module tb_loop;
   longint reg_las_word;
   longint previous_y = 0;
   longint previous_i = 0;
+  longint previous_d = 0;
 
   task automatic read_state();
     logic [31:0] lo;
@@ -665,8 +810,11 @@ module tb_loop;
       fail($sformatf("pattern %0d: y jumped from %0d to %0d", model.patterns, previous_y, reg_y));
     if (reg_i - previous_i > YMax || previous_i - reg_i > YMax)
       fail($sformatf("pattern %0d: i jumped from %0d to %0d", model.patterns, previous_i, reg_i));
+    if (reg_d - previous_d > DriftMax || previous_d - reg_d > DriftMax)
+      fail($sformatf("pattern %0d: d jumped from %0d to %0d", model.patterns, previous_d, reg_d));
     previous_y = reg_y;
     previous_i = reg_i;
+    previous_d = reg_d;
     if (reg_i != model.fint) fail($sformatf("pattern %0d: i %0d, model %0d", model.patterns, reg_i, model.fint));
     if (reg_d != model.drift)
       fail($sformatf("pattern %0d: d %0d, model %0d", model.patterns, reg_d, model.drift));
@@ -1232,6 +1380,502 @@ module tb_loop;
     acquire_lock(40);
   endtask
 
+  // open-loop detector whose error follows plant.forced_error, not the
+  // frequency, with no noise
+  task automatic forced_plant(input real level);
+    plant.baseline = 60000.0;
+    plant.contrast = 0.0;
+    plant.laser_depth = 0.0;
+    plant.dark_level = 2000.0;
+    plant.forced_error = level;
+  endtask
+
+  task automatic test_stop_idle();
+    longint y_idle;
+    longint d_idle;
+    longint e_idle;
+    int updates;
+    default_loop();
+    plant.shot_scale = 3.0;
+    osc.offset = 0.1 * HalfWidthLsb;
+    configure();
+    start_run();
+    acquire_lock(40);
+    repeat (5) next_pattern();
+
+    command(CmdStop);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_IDLE)) fail("STOP did not enter IDLE");
+    if (reg_i != reg_y) fail($sformatf("i %0d and y %0d differ in IDLE, P was not folded", reg_i, reg_y));
+    y_idle = reg_y;
+    d_idle = reg_d;
+    e_idle = reg_err;
+    updates = model.servo_updates;
+    repeat (4) begin
+      next_pattern();
+      if (reg_y != y_idle || reg_i != y_idle || reg_d != d_idle) fail("servo state moved in IDLE");
+      if (reg_err != e_idle || model.servo_updates != updates) fail("a servo update ran in IDLE");
+    end
+
+    command(CmdGo);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("GO did not leave IDLE for ACQUIRE");
+    if (reg_y != y_idle) fail($sformatf("y stepped from %0d to %0d at the entry to ACQUIRE", y_idle, reg_y));
+    acquire_lock(40);
+    repeat (5) next_pattern();
+  endtask
+
+  task automatic test_unlock_hold();
+    longint y_before;
+    longint d_before;
+    longint drift_step;
+    longint y_old;
+    longint d_old;
+    default_loop();
+    model.auto_hold = 1'b1;
+    model.kd_mantissa = model.kd_mantissa * 8;
+    model.lock_thr = 100;
+    model.unlock_cnt = 1;
+    forced_plant(200.0);
+    configure();
+    start_run();
+
+    // build up a drift rate in ACQUIRE, then lock with a zero error
+    repeat (8) next_pattern();
+    if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("left ACQUIRE with an error above LOCK_THR");
+    if (reg_d == 0) fail("no drift rate built up before the lock");
+    // 80 codes of error pass the lock test and still move d
+    plant.forced_error = 5.0;
+    acquire_lock(10);
+    repeat (4) next_pattern();
+
+    // step the error far past UNLOCK_THR for one update
+    y_before = reg_y;
+    d_before = reg_d;
+    drift_step = d_before >>> 16;
+    plant.forced_error = 20000.0;
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("loss of lock with AUTO_HOLD did not enter holdover");
+    if (!reg_irq[IrqUnlock] || !reg_irq[IrqHoldover]) fail("UNLOCK and HOLDOVER not both raised");
+    if (reg_d != d_before) fail($sformatf("d %0d after the loss of lock, last-good %0d", reg_d, d_before));
+    if (reg_y != reg_i) fail("y differs from i in holdover");
+    if (y_before - reg_y < drift_step || y_before - reg_y > drift_step + 1)
+      fail($sformatf("y moved from %0d to %0d at the loss of lock, the last-good frequency is one drift step back",
+                     y_before, reg_y));
+
+    // drift goes on in holdover
+    repeat (6) begin
+      y_old = reg_y;
+      d_old = reg_d;
+      next_pattern();
+      check_no_step("holdover after the loss of lock", y_old, d_old);
+    end
+
+    // relock and lose the lock on the first LOCKED update, which restores
+    // the values copied at the entry to LOCKED
+    command(CmdGo);
+    plant.forced_error = 5.0;
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("GO did not leave holdover");
+    clear_irq(IrqUnlock);
+    acquire_lock(10);
+    y_before = reg_y;
+    d_before = reg_d;
+    plant.forced_error = 20000.0;
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("second loss of lock did not enter holdover");
+    if (!reg_irq[IrqUnlock]) fail("UNLOCK not raised on the first LOCKED update");
+    if (reg_d != d_before) fail($sformatf("d %0d after the second loss of lock, entry value %0d", reg_d, d_before));
+    if (reg_y != y_before) fail($sformatf("y %0d after the second loss of lock, entry value %0d", reg_y, y_before));
+    repeat (2) next_pattern();
+
+    // HOLD at the boundary of a loss of lock wins, so no restore and no UNLOCK
+    command(CmdGo);
+    plant.forced_error = 5.0;
+    next_pattern();
+    clear_irq(IrqUnlock);
+    acquire_lock(10);
+    plant.forced_error = 20000.0;
+    command(CmdHold);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("HOLD with a loss of lock did not enter holdover");
+    if (reg_irq[IrqUnlock]) fail("UNLOCK raised although HOLD won at the same boundary");
+    if (reg_y != reg_i) fail("P not folded into i at the HOLD entry");
+    repeat (2) next_pattern();
+  endtask
+
+  task automatic test_servo_sat_i();
+    int limit_hits;
+    n_det = 4;
+    default_loop();
+    model.kp_mantissa = 0;
+    model.ki_mantissa = 64'hFF_FFFF;
+    model.ki_shift = 18;
+    model.kd_mantissa = 64'hFF_FFFF;
+    model.kd_shift = 18;
+    model.lock_thr = 0;
+    model.unlock_thr = 64'hFFFF_FFFF;
+    plant.baseline = 131072.0;
+    plant.contrast = 0.0;
+    plant.laser_depth = 0.0;
+    plant.dark_level = 0.0;
+    plant.forced_error = 100000.0;
+    configure();
+    start_run();
+
+    // up to the upper limit, down to the lower one and off it again
+    limit_hits = 0;
+    for (int leg = 0; leg < 3; leg++) begin
+      longint target;
+      bit reached;
+      target = (leg == 1) ? YMin : YMax;
+      plant.forced_error = (leg == 1) ? -100000.0 : 100000.0;
+      reached = 1'b0;
+      for (int n = 0; n < 110 && !reached; n++) begin
+        next_pattern();
+        check_sat_bits();
+        if (leg == 2 && reg_i < YMax && reg_i > YMin) reached = 1'b1;
+        if (leg < 2 && reg_i == target) reached = 1'b1;
+      end
+      if (!reached) fail($sformatf("i did not reach %s", (leg == 2) ? "the inside of its range" : "its limit"));
+      if (leg < 2) begin
+        limit_hits++;
+        repeat (2) begin
+          next_pattern();
+          check_sat_bits();
+          if (reg_i != target) fail("i left its limit while the error still pushed it there");
+        end
+      end
+    end
+    $display("METRIC servo_sat_i_limits=%0d d_reached=%0d", limit_hits, reg_d);
+  endtask
+
+  // I_SAT is set at a limit and clear well inside the range
+  // d stays far from its limit in any test of this length, so D_SAT must stay clear
+  task automatic check_sat_bits();
+    if ((reg_i == YMax || reg_i == YMin) && !reg_status[StatusISat])
+      fail($sformatf("pattern %0d: STATUS.I_SAT clear with i at its limit", model.patterns));
+    if (reg_i < YMax - (64'sd1 <<< 28) && reg_i > YMin + (64'sd1 <<< 28) && reg_status[StatusISat])
+      fail($sformatf("pattern %0d: STATUS.I_SAT set with i at %0d", model.patterns, reg_i));
+    if (reg_status[StatusDSat] != (reg_d == DriftMax || reg_d == DriftMin))
+      fail($sformatf("pattern %0d: STATUS.D_SAT %0b with d at %0d", model.patterns, reg_status[StatusDSat], reg_d));
+  endtask
+
+  task automatic test_commit_locked();
+    int updates;
+    real worst;
+    default_loop();
+    model.p_clk = 4;
+    model.kp_mantissa = model.kp_mantissa / 4;
+    model.ki_mantissa = model.ki_mantissa / 4;
+    model.lock_thr = model.lock_thr * 4;
+    model.unlock_thr = model.unlock_thr * 4;
+    model.lock_cnt = 2;
+    plant.shot_scale = 3.0;
+    osc.offset = 0.1 * HalfWidthLsb;
+    configure();
+    start_run();
+    acquire_lock(80);
+    repeat (8) next_pattern();
+
+    // two valid patterns into a lock-in period
+    for (int n = 0; n < 4 && model.valid_count != 2; n++) next_pattern();
+    if (model.valid_count != 2) fail("no pattern found in the middle of a lock-in period");
+    stage_current();
+    staged_p_clk = 2;
+    staged_kp = model.kp_mantissa * 2;
+    staged_ki = model.ki_mantissa * 2;
+    staged_lock_thr = model.lock_thr / 2;
+    staged_unlock_thr = model.unlock_thr / 2;
+    commit_running();
+    updates = model.servo_updates;
+    next_pattern();
+    if (apply_pending) fail("the model saw no apply");
+    if (reg_status[0] || reg_status[1]) fail("PENDING or ARMED still set after the apply");
+    if (model.servo_updates != updates) fail("the model updated the servo in the apply pattern");
+
+    // the first update under P = 2 comes two patterns after the apply
+    next_pattern();
+    if (model.servo_updates != updates) fail("servo update after one pattern under P = 2");
+    next_pattern();
+    if (model.servo_updates != updates + 1) fail("no servo update after two patterns under P = 2");
+
+    worst = 0.0;
+    repeat (20) begin
+      next_pattern();
+      if (reg_status[5:3] != 3'(MODE_LOCKED)) fail("lock lost after the commit");
+      if (residual_pattern > worst) worst = residual_pattern;
+      if (-residual_pattern > worst) worst = -residual_pattern;
+    end
+    if (reg_irq[IrqUnlock]) fail("UNLOCK raised after the commit");
+    $display("METRIC commit_locked_residual_max_hw=%0.4f", worst / HalfWidthLsb);
+    if (worst > 0.1 * HalfWidthLsb) fail("residual over 0.1 half-width after the commit");
+  endtask
+
+  // the clock loop of the laser tests stays in ACQUIRE (LOCK_CNT is beyond
+  // the test length), so only the laser channel decides the outcome
+  task automatic laser_only();
+    default_loop();
+    model.lock_cnt = 255;
+    enable_laser();
+    plant.shot_scale = 3.0;
+    plant.dark_level = 5000.0;
+  endtask
+
+  task automatic settle_laser(input int patterns, input int window, input real limit, input string name);
+    real offset;
+    real worst;
+    repeat (patterns) next_pattern();
+    worst = 0.0;
+    repeat (window) begin
+      next_pattern();
+      offset = real'(reg_las_word) - (plant.laser_centre + plant.laser_drift * now_ticks());
+      if (offset < 0.0) offset = -offset;
+      if (offset > worst) worst = offset;
+    end
+    $display("METRIC %s_laser_offset_max=%0.1f", name, worst);
+    if (worst > limit) fail($sformatf("%s: laser word %0.1f DAC LSBs from the line centre", name, worst));
+  endtask
+
+  task automatic test_las_unbalanced(input bit lag_blank);
+    laser_only();
+    n_las = 15;
+    mod_half = 5;
+    if (lag_blank) begin
+      mod_lag = 1;
+      mod_blank = 1;
+    end
+    dur_pump = 900 * 16;
+    plant.pump_light = 200000.0;
+    plant.laser_centre = real'(las_bias) + 1200.0;
+    las_gain = {1'b1, 1'b0, 6'd18, 24'd20000};
+    configure();
+    start_run();
+    settle_laser(50, 30, 30.0, lag_blank ? "las_lag_blank" : "las_unbalanced");
+  endtask
+
+  task automatic test_las_p4();
+    longint z_before;
+    laser_only();
+    model.p_las = 4;
+    las_gain = {1'b1, 1'b0, 6'd18, 24'd15500};
+    plant.laser_centre = real'(las_bias) + 300.0;
+    configure();
+    start_run();
+    settle_laser(30, 8, 30.0, "las_p4_start");
+
+    // z moves only once every four valid patterns
+    for (int n = 0; n < 8; n++) begin
+      z_before = reg_lz;
+      next_pattern();
+      if (model.las_count != 0 && reg_lz != z_before) fail("z moved inside a laser lock-in period");
+    end
+
+    // laser step
+    plant.laser_centre += 500.0;
+    settle_laser(40, 12, 30.0, "las_p4_step");
+
+    // commit in the middle of a laser period, which restarts the count
+    for (int n = 0; n < 4 && model.las_count != 2; n++) next_pattern();
+    if (model.las_count != 2) fail("no pattern found in the middle of a laser lock-in period");
+    stage_current();
+    staged_las_depth = las_depth + 100;
+    commit_running();
+    next_pattern();
+    if (apply_pending) fail("the model saw no apply");
+    if (model.las_count != 0 && model.las_count != 1) fail("laser count not restarted at the apply");
+    settle_laser(12, 12, 30.0, "las_p4_commit");
+
+    // entry to ACQUIRE in the middle of a laser period clears it as well
+    command(CmdHold);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("HOLD did not enter holdover");
+    for (int n = 0; n < 4 && model.las_count != 2; n++) next_pattern();
+    if (model.las_count != 2) fail("no pattern found in the middle of a laser lock-in period");
+    command(CmdGo);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("GO did not leave holdover");
+    settle_laser(8, 8, 30.0, "las_p4_go");
+  endtask
+
+  task automatic test_las_sat();
+    bit reached;
+    laser_only();
+    las_gain = {1'b1, 1'b0, 6'd18, 24'hFF_FFFF};
+    plant.laser_width = 30000.0;
+    plant.laser_centre = 70000.0;
+    configure();
+    start_run();
+
+    // A_l never saturates in a configuration that passes CHECK, because its
+    // largest value is 64 x 4 x 500 x 262143, under 2^35, so AL_SAT must stay clear
+    reached = 1'b0;
+    for (int n = 0; n < 60 && !reached; n++) begin
+      next_pattern();
+      if (reg_status[StatusAlSat]) fail("STATUS.AL_SAT set");
+      if (reg_lz == LasIntMax) reached = 1'b1;
+    end
+    if (!reached) fail("z did not reach its upper limit");
+    if (reg_las_word != 65535) fail($sformatf("MID %0d with z at its limit", reg_las_word));
+    next_pattern();
+    if (!reg_status[StatusLzSat]) fail("STATUS.LZ_SAT clear with z pushed against its limit");
+
+    // the line comes back inside the DAC range
+    plant.laser_centre = 50000.0;
+    reached = 1'b0;
+    for (int n = 0; n < 10 && !reached; n++) begin
+      next_pattern();
+      if (reg_lz < LasIntMax && reg_lz > LasIntMin) reached = 1'b1;
+    end
+    if (!reached) fail("z did not leave its limit");
+    if (reg_status[StatusLzSat]) fail("STATUS.LZ_SAT set after z left its limit");
+    if (reg_status[StatusAlSat]) fail("STATUS.AL_SAT set");
+  endtask
+
+  task automatic test_word_sat();
+    int clamps;
+    int checks;
+    logic [31:0] status;
+    default_loop();
+    model.lock_cnt = 255;
+    plant.shot_scale = 3.0;
+    nominal = WordMax - 1024;
+    configure();
+    start_run();
+
+    clamps = 0;
+    checks = 0;
+    repeat (12) begin
+      next_pattern();
+      if (reg_status[StatusWordSat] != word_clamped)
+        fail($sformatf("pattern %0d step 0: STATUS.WORD_SAT %0b, model %0b", model.patterns,
+                       reg_status[StatusWordSat], word_clamped));
+      if (word_clamped) clamps++;
+      checks++;
+
+      // step 1 takes the lower detuning
+      do @(word_loaded); while (loaded_step != 1);
+      reg_read(RegStatus, status);
+      if (status[StatusWordSat] != word_clamped)
+        fail($sformatf("pattern %0d step 1: STATUS.WORD_SAT %0b, model %0b", model.patterns,
+                       status[StatusWordSat], word_clamped));
+      if (word_clamped) clamps++;
+      checks++;
+    end
+    $display("METRIC word_sat_clamped=%0d of %0d", clamps, checks);
+    if (clamps == 0) fail("the interrogation word never clamped");
+  endtask
+
+  task automatic test_holdover_pps();
+    n_det = 4;
+    default_loop();
+    model.kp_mantissa = 64'h3F_FFFF;
+    model.kp_shift = 18;
+    model.ki_mantissa = 64'hFF_FFFF;
+    model.ki_shift = 18;
+    model.kd_mantissa = 0;
+    model.lock_thr = 0;
+    model.unlock_thr = 64'hFFFF_FFFF;
+    plant.baseline = 131072.0;
+    plant.contrast = 0.0;
+    plant.laser_depth = 0.0;
+    plant.dark_level = 0.0;
+    plant.forced_error = 100000.0;
+
+    // a 30011-tick second, started before the first word loads
+    tod_tps = 30011;
+    pps_width = 200;
+    reg_write(RegTps, 32'(tod_tps));
+    reg_write(RegPpsWidth, 32'(pps_width));
+    tod_on = 1'b1;
+    while (!tod_synced && tick < 40_000) @(posedge clk);
+    if (!tod_synced) fail("no 1PPS within the first compressed second");
+    configure();
+    start_run();
+
+    // drive y near its limit, so that the fine code moves
+    repeat (30) next_pattern();
+    command(CmdHold);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("HOLD did not enter holdover");
+    repeat (12) next_pattern();
+    command(CmdGo);
+    plant.forced_error = -100000.0;
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("GO did not leave holdover");
+    repeat (12) next_pattern();
+    $display("METRIC holdover_pps_count=%0d fine_code_changes=%0d", pps_count, pps_fine_changes);
+    if (pps_count < 10) fail($sformatf("only %0d 1PPS pulses seen", pps_count));
+    if (pps_fine_changes == 0) fail("the fine code never moved, so the check proves nothing");
+  endtask
+
+  task automatic test_sweep_cmd();
+    int sweep_patterns;
+    real residual_sum;
+    longint offset;
+    default_loop();
+    model.lock_cnt = 255;
+    plant.shot_scale = 3.0;
+    plant.line = 3.0 * HalfWidthLsb;
+    configure();
+    start_run();
+    repeat (15) next_pattern();
+
+    for (int round = 0; round < 2; round++) begin
+      command(CmdSweep);
+      next_pattern();
+      if (reg_status[5:3] != 3'(MODE_SWEEP)) fail("SWEEP command did not enter the sweep");
+
+      // the second search is restarted part way through
+      if (round == 1) begin
+        repeat (3) next_pattern();
+        command(CmdSweep);
+        next_pattern();
+        offset = longint'(int_word) - longint'($signed(out_word)) - nominal;
+        if (offset != 0) fail($sformatf("sweep offset %0d after the restart, expected 0", offset));
+      end
+      sweep_patterns = 0;
+      for (int n = 0; n < 30 && reg_status[5:3] == 3'(MODE_SWEEP); n++) begin
+        next_pattern();
+        sweep_patterns++;
+      end
+      if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("the sweep did not end in ACQUIRE");
+      if (reg_irq[IrqLock]) fail("LOCK raised");
+      residual_sum = 0.0;
+      repeat (20) begin
+        next_pattern();
+        residual_sum += residual_pattern;
+      end
+      residual_sum = residual_sum / 20.0 / HalfWidthLsb;
+      $display("METRIC sweep_cmd_round=%0d sweep_patterns=%0d residual_hw=%0.4f", round, sweep_patterns,
+               residual_sum);
+      if (residual_sum > 0.05 || residual_sum < -0.05) fail("acquired away from the central fringe");
+    end
+
+    // a search left by HOLD starts again from candidate 0 at the next entry
+    command(CmdSweep);
+    next_pattern();
+    repeat (3) next_pattern();
+    command(CmdHold);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("HOLD did not leave the sweep");
+    command(CmdSweep);
+    next_pattern();
+    if (reg_status[5:3] != 3'(MODE_SWEEP)) fail("SWEEP command did not enter the sweep from holdover");
+    offset = longint'(int_word) - longint'($signed(out_word)) - nominal;
+    if (offset != 0) fail($sformatf("sweep offset %0d at the new entry, expected 0", offset));
+
+    // a search whose best level stays under SWEEP_MIN starts again
+    stage_current();
+    staged_sweep_min = 64'sh7FFF_FFFF;
+    commit_running();
+    for (int n = 0; n < 2 * (2 * model.sweep_span + 1) + 2; n++) begin
+      next_pattern();
+      if (reg_status[5:3] != 3'(MODE_SWEEP)) fail("the sweep ended with its best level under SWEEP_MIN");
+    end
+    if (!reg_irq[IrqUnlock]) fail("UNLOCK not raised when the search restarted");
+  endtask
+
   // watchdog
   initial begin
     @(posedge rst_n);
@@ -1335,6 +1979,46 @@ module tb_loop;
       "temp_step": begin
         cycle_budget = 900_000;
         test_temp_step();
+      end
+      "stop_idle": begin
+        cycle_budget = 1_200_000;
+        test_stop_idle();
+      end
+      "unlock_hold": begin
+        cycle_budget = 400_000;
+        test_unlock_hold();
+      end
+      "servo_sat_i": begin
+        cycle_budget = 2_400_000;
+        test_servo_sat_i();
+      end
+      "commit_locked": begin
+        cycle_budget = 1_500_000;
+        test_commit_locked();
+      end
+      "las_unbalanced", "las_lag_blank": begin
+        cycle_budget = 1_200_000;
+        test_las_unbalanced(test_name == "las_lag_blank");
+      end
+      "las_p4": begin
+        cycle_budget = 1_800_000;
+        test_las_p4();
+      end
+      "las_sat": begin
+        cycle_budget = 800_000;
+        test_las_sat();
+      end
+      "word_sat": begin
+        cycle_budget = 200_000;
+        test_word_sat();
+      end
+      "holdover_pps": begin
+        cycle_budget = 600_000;
+        test_holdover_pps();
+      end
+      "sweep_cmd": begin
+        cycle_budget = 900_000;
+        test_sweep_cmd();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
