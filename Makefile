@@ -42,7 +42,7 @@ coverage: loop-tf
 	python3 dv/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
 
 # units whose share of the mutation table runs, added as each unit's own tests pass
-MUTANT_UNITS ?= seq,alu,syn,tod,reg
+MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg
 
 mutants:
 	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants
