@@ -667,6 +667,9 @@ When requests meet
      - the seconds count is the written value
    * - SLEW_START while a slew runs
      - the slew restarts at the next ``load`` with the new rate and length
+   * - TPS written below the current tick count
+     - the count wraps at every update, with a 1PPS each time, until it is
+       below TPS again
    * - read of TOD_TICKS
      - returns the ticks of the access tick and snapshots the seconds of that
        tick for the next TOD_SEC read
