@@ -400,8 +400,9 @@ WORD runs at every cycle boundary and computes:
 The word LSB is the y LSB, 2^-52 of the carrier frequency. ``sat_u48`` clamps
 to 0 .. 2^48-1. Both ports load together in the port load tick with one-tick
 strobes. WORD is on time when its ``done`` came before the tick of the ``load``
-event. A WORD still requested or running at the next cycle boundary is not
-requested again in that cycle, whose load is then late as well. When a WORD is
+event. A WORD still requested or running at the next cycle boundary (its ``done``
+not seen by that tick) is not requested again in that cycle, whose load is
+then late as well. When a WORD is
 late, neither port loads,
 the cycle is discarded (its pattern becomes invalid) and ``SEQ_FAULT`` is
 raised. This cannot happen in a configuration that passed CHECK, and an

@@ -15,7 +15,11 @@ interface kfl_apb_if (
   logic        pready;
   logic        pslverr;
 
+  // the tasks stay out of line, because verilator adds a flag tested at every
+  // edge for each inlined nonblocking assignment, and thousands of calls made
+  // the loop testbench many times slower
   task automatic idle();
+    /*verilator no_inline_task*/
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -31,6 +35,7 @@ interface kfl_apb_if (
   task automatic transfer(input logic write_access, input logic [11:0] addr,
                           input logic [31:0] data, input logic [3:0] strb,
                           output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -57,12 +62,14 @@ interface kfl_apb_if (
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
                        input logic [3:0] strb, output logic err);
+    /*verilator no_inline_task*/
     logic [31:0] unused_rdata;
     transfer(1'b1, addr, data, strb, unused_rdata, err);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data,
                       output logic err);
+    /*verilator no_inline_task*/
     transfer(1'b0, addr, '0, '0, data, err);
   endtask
 

@@ -295,9 +295,10 @@ module tb_syn;
     end else if (req_valid !== 1'b0) begin
       fail("req_valid_o unknown");
     end
-    if (in_cycle && pos == 0 && !busy && req_valid !== 1'b1)
+    // a WORD whose done comes in the cycle_start tick has finished
+    if (in_cycle && pos == 0 && !(busy && tick != done_tick) && req_valid !== 1'b1)
       fail("no WORD request in the cycle_start tick");
-    if (in_cycle && pos == 0 && busy && req_valid !== 1'b0)
+    if (in_cycle && pos == 0 && busy && tick != done_tick && req_valid !== 1'b0)
       fail("WORD requested while the previous WORD is still running");
     if (request_pending && req_valid !== 1'b1) fail("request withdrawn before its grant");
     request_pending = req_valid === 1'b1;
