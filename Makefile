@@ -13,7 +13,7 @@ export SIM_RANDINIT
 
 all: ci
 
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 # slang waiver: defaults are kept in fully covered enum cases so that an
 # encoding left by a random initial state still decodes to a known value

@@ -11,8 +11,9 @@ the design specification.
 
 Tests are listed in ``dv/tests/*.list``, one test a line, as name, testbench
 top, file list, seed and plusargs. The token ``randinit`` asks for a random
-initial state of the design. ``make test`` runs every line in the simulator,
-and ``make coverage`` runs every line again in Verilator to measure coverage.
+initial state of the design. ``make test`` runs every line in the simulator
+at its full length, and ``make coverage`` runs every line again in Verilator to
+measure coverage, with a few tests shortened as described under Code coverage.
 A test passes when it prints ``TEST PASSED`` and exits with 0. A test that is
 known to fail is listed with its cause in ``dv/tests/known_fail.txt``, and it
 does not fail either target.
@@ -34,10 +35,18 @@ Testbenches
      - ``kfl_seq``, default and with a 4-bit tick counter
      - random durations, apply, enable and disable, phase edges, fine codes
        and guard-slot events against a model of the edge rule
+   * - ``tb_syn``
+     - ``kfl_syn``
+     - WORD requests, grants and load ticks on time, late by zero, one and many
+       ticks, and still running at the next boundary, with ``seq_fault_o``
+       and the discarded cycle
    * - ``tb_ctl``
      - ``kfl_top``
      - APB register map, commit rules and their timing, phase edges and
        conversion instants, 1PPS, phase step, slew, interrupts, reset
+   * - ``tb_dense``
+     - ``kfl_top``
+     - the densest legal timing, with DEAD at DEAD_MIN and repeated commits
    * - ``tb_loop``
      - ``kfl_top``
      - closed frequency and laser loops, missing conversions, saturation,
@@ -103,7 +112,10 @@ specification.
      - ``alu_random``, ``alu_extremes``, ``alu_edges``, ``alu_multi``
    * - synthesizer words and their load tick
      - Synthesizer words, Synthesizer ports
-     - ``edges_2000`` and every ``tb_loop`` test
+     - ``syn_ontime``, ``edges_2000`` and every ``tb_loop`` test
+   * - late WORD, discarded cycle and SEQ_FAULT
+     - Synthesizer words, Errors
+     - ``syn_late``, ``syn_late_inside``
    * - time of day and 1PPS with fine code
      - Time of day, Time of day and 1PPS
      - ``pps_2000``, ``tod_ops``
@@ -150,7 +162,7 @@ its own, the cover module derives it from the ports as the table states.
      - a commit is refused (either of the two refusal points below), which
        raises CFG_ERR
    * - ``cp_irq_seq_fault``
-     - the SEQ_FAULT source fires (a late WORD)
+     - the SEQ_FAULT source fires (a late WORD), listed as known unhit
    * - ``cp_commit_armed_running``
      - ARMED is set while the sequencer runs
    * - ``cp_commit_armed_stopped``
@@ -215,16 +227,17 @@ conditional operator). Lines and branches are reported as those two counts of
 points. A point is hit when any test hits it in any instance, so a unit that
 is instantiated by both a unit testbench and ``kfl_top`` is counted once.
 
-The targets are 90% of the line points and 90% of the branch points, and
-every cover point hit at least once. A point may be excluded only with a
-reason in ``dv/cov/exclusions.txt``, one line each as ``rtl/FILE:LINE
-reason``. An exclusion that no longer matches a point fails the run, so that
-exclusions are revisited when the RTL moves. An excluded point that is hit is
-counted as covered and reported.
+The targets are 90% of the line points and 90% of the branch points, and every
+cover point hit at least once. A cover point listed as known unhit (see below)
+does not fail the run, but it still misses the target. A point may be excluded
+only with a reason in ``dv/cov/exclusions.txt``, one line each as
+``rtl/FILE:LINE reason``. An exclusion that no longer matches a point fails
+the run, so that exclusions are revisited when the RTL moves. An excluded
+point that is hit is counted as covered and reported.
 
 Verilator 5.052 never counts a ``case`` arm that returns from a function,
-although it counts the same arm when it assigns a variable. The arms of that
-form in ``kfl_alu`` are excluded for this reason alone.
+although it counts the same arm when it assigns a variable, so the decode
+functions of ``kfl_alu`` assign their result in every arm.
 
 Each run is given a large error limit, so that a test that reports an error
 still runs to its end and writes its data. Any error line in its log fails the
@@ -232,3 +245,93 @@ run, as does a missing ``TEST PASSED``. The coverage run fails when a target
 is missed, when a build fails, when a test that is not a known failure fails
 or times out, or when a run writes no data. A known failure is merged when it
 runs to its end, and the report names it.
+
+Shorter runs
+~~~~~~~~~~~~
+
+Some ``tb_ctl`` tests run slowly in Verilator, because their many concurrent
+waits keep its timing scheduler busy (``edges_2000`` takes about 0.8 s a
+cycle). The coverage run gives them shorter lengths, listed in
+``dv/cov/overrides.txt`` one test a line as name, plusargs and reason. A
+plusarg given there replaces the list line's own plusarg of the same name, or
+is added to the line. Only the length plusargs that the testbench already
+reads are used (``CYCLES``, ``SECONDS`` and ``CONFIGS``), and no check is
+changed. ``make test`` runs every test at its full length. A name in the file
+that is in no test list, or a plusarg that its testbench never reads, fails
+the run.
+
+The tasks of the APB interface (``kfl_apb_if``) are compiled out of line in
+the coverage build. Verilator inlines a task at every call, and each inlined
+nonblocking assignment adds a flag that is tested at every edge, so the
+thousands of APB calls in ``tb_loop`` made it about 18 times slower. The build
+therefore compiles a copy of ``kfl_apb_if.sv`` in which every task is marked
+``no_inline_task``, and it fails if a task header is not recognised.
+``conv_lost_s0``, the one test that was run in both builds, printed the same
+log in each. Verilator counts a combinational block at every evaluation, and
+the two builds evaluate the blocks of ``kfl_reg`` that decode APB a different
+number of times. In ``conv_lost_s0`` one branch (``kfl_reg.sv`` line 288, the
+refusal of a staging write while a commit is pending) was hit once in the
+out-of-line build and never in the inlined one, so whether a point of such a
+block is hit can depend on the build.
+
+Known unhit cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cover point that no test reaches yet is listed in ``dv/cov/known_unhit.txt``
+with its reason, one a line as ``cp_NAME reason``. It is reported as a known
+issue and does not fail the run, in the same way as a test in
+``dv/tests/known_fail.txt``. A listed point that is hit is reported, so that
+it can be taken off the list. A point that is neither hit nor listed fails the
+run, as does a listed name that is not a cover point.
+
+SEQ_FAULT cannot be raised at the top level in an accepted configuration,
+because a late WORD needs a configuration that CHECK refuses (design
+specification, Synthesizer words). ``cp_irq_seq_fault`` is kept and listed as
+known unhit. The late WORD, the discarded cycle and ``seq_fault_o`` are checked
+at the unit level by ``syn_late`` and ``syn_late_inside`` in ``tb_syn``.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` from an empty build
+folder, with ``JOBS=8`` on 8 cores that other jobs shared, and with ``JOBS=2``
+under ``taskset`` on 2 of those cores. The 2-core run was made before the
+last RTL commits and gave the same percentages to within 0.1 point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - line points
+     - 90%
+     - 99.2% (379 of 382, 2 excluded)
+   * - branch points
+     - 90%
+     - 97.5% (517 of 530, 2 excluded)
+   * - cover points hit
+     - all 36
+     - 32, the other four listed as known unhit
+   * - wall time, ``JOBS=8``
+     - half an hour in CI
+     - 3 min 27 s
+   * - wall time, ``JOBS=2``
+     - half an hour in CI
+     - 10 min 2 s
+
+The longest runs are ``tod_ops`` (about 150 s), which has no length plusarg,
+and the shortened ``edges_2000`` (about 100 s). The build of ``tb_loop`` takes
+about 95 s on 8 cores and 410 s on 2.
+
+The shorter lengths were compared once with longer runs of the same tests in
+Verilator (``edges_2000`` with 500 cycles, ``pps_2000`` with its full 2,000
+seconds and both ``edges_rand`` lines with their full 40 configurations). The
+two sets of runs hit the same line, branch and cover points. ``edges_2000`` was
+not run at its full 2,000 cycles in Verilator, which would take about half an
+hour.
+
+In that run ``syn_late`` failed with "WORD requested while the previous WORD
+is still running", so ``make coverage`` exits with an error. The test fails
+in the same way in the simulator with seeds 1 and 4, and it passes there with
+its listed seed 22. It is not yet listed as a known failure.

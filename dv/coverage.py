@@ -15,10 +15,14 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 COVER_FILE = ROOT / "dv" / "cov" / "kfl_cover.sv"
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
+OVERRIDES = ROOT / "dv" / "cov" / "overrides.txt"
+KNOWN_UNHIT = ROOT / "dv" / "cov" / "known_unhit.txt"
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
 LARGE_SOURCE = 2_000_000
 NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+NO_INLINE_SOURCES = {"dv/tb/kfl_apb_if.sv"}
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".vlt")
 
 
 def read_lists():
@@ -47,6 +51,63 @@ def read_known():
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def read_reasoned(path, pattern, usage):
+    entries = {}
+    if not path.exists():
+        return entries
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(pattern, line)
+        if not match:
+            sys.exit(f"{path.name}:{number}: expected '{usage}'")
+        if match[1] in entries:
+            sys.exit(f"{path.name}:{number}: {match[1]} is listed twice")
+        entries[match[1]] = match.groups()[1:]
+    return entries
+
+
+def read_overrides(tests):
+    entries = read_reasoned(OVERRIDES, r"(\w+)((?:\s+\+\S+)+)\s+([^+\s].*)",
+                            "name +ARG=VALUE... reason")
+    by_name = {test["name"]: test for test in tests}
+    for name, (args, _) in entries.items():
+        if name not in by_name:
+            sys.exit(f"overrides.txt: {name} is in no test list")
+        # a plusarg that the testbench never reads would leave the run at full length
+        text = "".join(source.read_text() for source in
+                       filelist_sources(ROOT / by_name[name]["filelist"])
+                       if source.is_file() and source.suffix in SOURCE_SUFFIXES)
+        for word in args.split():
+            key = word[1:].split("=", 1)[0]
+            if f'"{key}=' not in text and f'"{key}"' not in text:
+                sys.exit(f"overrides.txt: {name}: no plusarg {key} in its testbench")
+    return {name: (args.split(), reason) for name, (args, reason) in entries.items()}
+
+
+def with_overrides(args, extra):
+    # a plusarg given again replaces the list's own, because $value$plusargs
+    # takes the first match on the command line
+    result = list(args)
+    for word in extra:
+        key = word.split("=", 1)[0]
+        same = [index for index, old in enumerate(result) if old.split("=", 1)[0] == key]
+        if same:
+            result[same[0]] = word
+        else:
+            result.append(word)
+    return result
+
+
+def read_known_unhit(names):
+    entries = read_reasoned(KNOWN_UNHIT, r"(cp_\w+)\s+(\S.*)", "cp_NAME reason")
+    for name in entries:
+        if name not in names:
+            sys.exit(f"known_unhit.txt: {name} is not a cover point of {relative(COVER_FILE)}")
+    return {name: reason for name, (reason,) in entries.items()}
 
 
 def filelist_sources(path, seen=None):
@@ -87,6 +148,51 @@ def read_exclusions():
     return exclusions
 
 
+def out_of_line_copy(source, folder):
+    # verilator inlines a task at every call, and every inlined nonblocking
+    # assignment adds a flag that is tested at each edge. The thousands of apb
+    # calls made the loop testbench 18 times slower, so the interface tasks are
+    # compiled once, from a copy marked no_inline_task.
+    text = source.read_text()
+    if "verilator no_inline_task" in text:
+        return source
+    pattern = re.compile(r"(^\s*task\s+automatic\s+\w+\s*\([^;]*\)\s*;)", re.M)
+    tasks = len(re.findall(r"^\s*task\b", text, re.M))
+    marked, count = pattern.subn(r"\1\n    /*verilator no_inline_task*/", text)
+    if count == 0 or count != tasks:
+        raise RuntimeError(f"{relative(source)}: {count} of {tasks} task headers recognised")
+    folder.mkdir(parents=True, exist_ok=True)
+    copy = folder / source.name
+    copy.write_text(marked)
+    return copy
+
+
+def build_filelist(path, folder):
+    # the list again with absolute paths, and the marked copies in place of their sources
+    words = shlex.split(path.read_text(), comments=True)
+    result = []
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-F", "-f") and index + 1 < len(words):
+            base = path.parent if word == "-F" else ROOT
+            nested = (base / words[index + 1]).resolve()
+            result += ["-F", str(build_filelist(nested, folder))]
+            index += 2
+            continue
+        candidate = (path.parent / word).resolve()
+        if word.endswith(SOURCE_SUFFIXES) and candidate.is_file():
+            if relative(str(candidate)) in NO_INLINE_SOURCES:
+                candidate = out_of_line_copy(candidate, folder)
+            word = str(candidate)
+        result.append(word)
+        index += 1
+    folder.mkdir(parents=True, exist_ok=True)
+    listing = folder / path.name
+    listing.write_text("\n".join(result) + "\n")
+    return listing
+
+
 def build(top, filelist, out, jobs, reuse):
     sources = filelist_sources(ROOT / filelist)
     extra = [str(COVER_FILE)] if any(s.name == "kfl_top.sv" for s in sources) else []
@@ -96,9 +202,14 @@ def build(top, filelist, out, jobs, reuse):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     start = time.monotonic()
+    try:
+        listing = build_filelist(ROOT / filelist, out / "src")
+    except (RuntimeError, OSError) as error:
+        log.write_text(f"{error}\n")
+        return top, False, time.monotonic() - start, bool(extra)
     verilate = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
                 "--coverage-user", "-Wno-fatal", "--x-initial", "unique",
-                "-F", filelist] + extra + ["--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+                "-F", str(listing)] + extra + ["--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     steps = [verilate]
 
     # a testbench whose tasks inline into one huge coroutine gives a single source
@@ -211,7 +322,14 @@ def main():
         sys.exit("no test lists in dv/tests")
     known = read_known()
     exclusions = read_exclusions()
+    overrides = read_overrides(tests)
+    for test in tests:
+        if test["name"] in overrides:
+            test["args"] = with_overrides(test["args"], overrides[test["name"]][0])
+    names = cover_names()
+    known_unhit = read_known_unhit(names)
     failures = []
+    wall_start = time.monotonic()
 
     merged = out / "merged.dat"
     merged_known = []
@@ -228,7 +346,7 @@ def main():
             if tops.setdefault(test["top"], test["filelist"]) != test["filelist"]:
                 sys.exit(f"{test['name']}: top {test['top']} is listed with two file lists")
         built = {}
-        per_build = max(1, opts.jobs // len(tops))
+        per_build = opts.jobs
 
         def finish_run(future):
             name, passed, code, seconds, data = future.result()
@@ -337,6 +455,8 @@ def main():
     report = []
     if not opts.report_only:
         report.append(f"runs merged: {len(merged_runs)} of {len(tests)}")
+        for name, (args, reason) in sorted(overrides.items()):
+            report.append(f"shortened: {name} {' '.join(args)}")
     if merged_known:
         report.append(f"known failures merged: {' '.join(sorted(merged_known))}")
     for kind in ("line", "branch"):
@@ -354,13 +474,24 @@ def main():
     for item in excluded_hit:
         report.append(f"excluded but hit, counted as covered: {item}")
 
-    names = cover_names()
     hit = [n for n in names if user.get(n, 0) > 0]
     report.append("")
     report.append("cover points:")
     for name in names:
         state = f"{user[name]:10d}" if name in user else "   no data"
+        if name in known_unhit:
+            state += "  known unhit, now hit" if name in hit else "  known unhit"
         report.append(f"  {name:28s} {state}")
+    unhit_known = [n for n in names if n not in hit and n in known_unhit]
+    unhit_new = [n for n in names if n not in hit and n not in known_unhit]
+    if unhit_known:
+        report.append("")
+        report.append("known unhit cover points, not counted as failures:")
+        for name in unhit_known:
+            report.append(f"  {name}: {known_unhit[name]}")
+    for name in names:
+        if name in hit and name in known_unhit:
+            report.append(f"listed in known_unhit.txt but hit, remove it from the list: {name}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
@@ -369,12 +500,14 @@ def main():
         failures.append(f"line coverage {lines_pct:.1f}% is under {TARGET_LINES:.0f}%")
     if branches_pct < TARGET_BRANCHES:
         failures.append(f"branch coverage {branches_pct:.1f}% is under {TARGET_BRANCHES:.0f}%")
-    if len(hit) < len(names):
-        failures.append(f"{len(names) - len(hit)} cover points not hit")
+    for name in unhit_new:
+        failures.append(f"cover point {name} not hit and not in known_unhit.txt")
     for item in failures:
         print(f"error: {item}")
     print(f"METRIC coverage_lines={lines_pct:.1f} coverage_branches={branches_pct:.1f} "
-          f"cover_points_hit={len(hit)}/{len(names)}")
+          f"cover_points_hit={len(hit)}/{len(names)} cover_points_known_unhit={len(unhit_known)}")
+    if not opts.report_only:
+        print(f"wall time {time.monotonic() - wall_start:.0f} s")
     sys.exit(1 if failures else 0)
 
 
