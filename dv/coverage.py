@@ -13,6 +13,8 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_known, read_lists
 COVER_FILE = ROOT / "dv" / "cov" / "kfl_cover.sv"
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 OVERRIDES = ROOT / "dv" / "cov" / "overrides.txt"
@@ -23,34 +25,6 @@ LARGE_SOURCE = 2_000_000
 NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
 NO_INLINE_SOURCES = {"dv/tb/kfl_apb_if.sv"}
 SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".vlt")
-
-
-def read_lists():
-    tests = []
-    for path in sorted((ROOT / "dv" / "tests").glob("*.list")):
-        for number, raw in enumerate(path.read_text().splitlines(), 1):
-            line = raw.split("#", 1)[0].strip()
-            if not line:
-                continue
-            words = line.split()
-            if len(words) < 4 or not words[3].isdigit():
-                sys.exit(f"{path.name}:{number}: expected 'name top filelist seed [args]'")
-            name, top, filelist, seed = words[:4]
-            tests.append({"name": name, "top": top, "filelist": filelist, "seed": seed,
-                          "args": words[4:]})
-    return tests
-
-
-def read_known():
-    known = {}
-    path = ROOT / "dv" / "tests" / "known_fail.txt"
-    if path.exists():
-        for raw in path.read_text().splitlines():
-            line = raw.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
 
 
 def read_reasoned(path, pattern, usage):
@@ -317,7 +291,7 @@ def main():
     opts = parser.parse_args()
 
     out = ROOT / opts.out
-    tests = read_lists()
+    tests = read_lists(set())
     if not tests:
         sys.exit("no test lists in dv/tests")
     known = read_known()

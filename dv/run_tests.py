@@ -22,7 +22,7 @@ def read_lists(names):
             if not line:
                 continue
             words = line.split()
-            if len(words) < 4:
+            if len(words) < 4 or not words[3].isdigit():
                 sys.exit(f"{path.name}:{number}: expected 'name top filelist seed [args]'")
             name, top, filelist, seed = words[:4]
             if names and name not in names:
