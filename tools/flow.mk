@@ -25,3 +25,6 @@ ROUTER         ?= laypnr
 
 # stock flow with the router standing in for openroad
 PNR_FLOW_VARS   = OPENROAD_EXE=$(shell command -v $(ROUTER)) FLOW_HOME=$(FLOW_HOME)
+
+# team tools that make ci needs on the machine
+TEAM_TOOLS      = $(SIM) $(SYNTH)
