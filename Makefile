@@ -9,11 +9,16 @@ JOBS     ?= $(shell nproc)
 export SIM_CMD
 export SIM_RANDINIT
 
-.PHONY: all ci lint elab loop-tf test synth coverage formal mutants clean
+.PHONY: all ci check-tools lint elab loop-tf test synth coverage formal mutants clean
 
 all: ci
 
-ci: lint elab test formal mutants coverage
+ci: check-tools lint elab test formal mutants coverage
+
+check-tools:
+	@for tool in verilator verilator_coverage slang sby yosys $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 # slang waiver: defaults are kept in fully covered enum cases so that an
 # encoding left by a random initial state still decodes to a known value
