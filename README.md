@@ -92,7 +92,7 @@ figures are printed by the tests as `METRIC` lines.
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release` |
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `reg_reset`, `commit_boundary` and the reset check pass | `make release` |
 | ALU routine latencies (grant to done) | within the budgets of the interface specification | WORD 17, CLK_WIN 15, LAS_WIN 8, SERVO 75, DRIFT 13, SWEEP 31, LAS_SRV 30, CHECK 124 ticks | `make test` |
-| mutation rows killed | every row killed or waived with a reason | 30 of 30 killed | `make mutants` |
+| mutation rows (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
 | proofs of sequencer ordering and shadow registers | proved | 2 unbounded proofs pass, their cover tasks reach every cover point | `make formal` |
 | line and branch coverage of the RTL | 90% each | 99.2% of lines, 97.5% of branches, 2 of each excluded with reasons | `make coverage` |
 | cover points of the test plan | every point hit | 32 of 36 hit; the other 4 are listed in `dv/cov/known_unhit.txt` with reasons | `make coverage` |
