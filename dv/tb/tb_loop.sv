@@ -967,11 +967,7 @@ module tb_loop;
     model.kd_mantissa = 0;
     model.lock_thr = 0;
     model.unlock_thr = 64'hFFFF_FFFF;
-    plant.baseline = 131072.0;
-    plant.contrast = 0.0;
-    plant.laser_depth = 0.0;
-    plant.dark_level = 0.0;
-    plant.forced_error = 100000.0;
+    forced_plant(100000.0, 131072.0, 0.0);
     configure();
     start_run();
 
@@ -1382,11 +1378,12 @@ module tb_loop;
 
   // open-loop detector whose error follows plant.forced_error, not the
   // frequency, with no noise
-  task automatic forced_plant(input real level);
-    plant.baseline = 60000.0;
+  task automatic forced_plant(input real level, input real baseline = 60000.0,
+                             input real dark = 2000.0);
+    plant.baseline = baseline;
     plant.contrast = 0.0;
     plant.laser_depth = 0.0;
-    plant.dark_level = 2000.0;
+    plant.dark_level = dark;
     plant.forced_error = level;
   endtask
 
@@ -1515,11 +1512,7 @@ module tb_loop;
     model.kd_shift = 18;
     model.lock_thr = 0;
     model.unlock_thr = 64'hFFFF_FFFF;
-    plant.baseline = 131072.0;
-    plant.contrast = 0.0;
-    plant.laser_depth = 0.0;
-    plant.dark_level = 0.0;
-    plant.forced_error = 100000.0;
+    forced_plant(100000.0, 131072.0, 0.0);
     configure();
     start_run();
 
@@ -1776,11 +1769,7 @@ module tb_loop;
     model.kd_mantissa = 0;
     model.lock_thr = 0;
     model.unlock_thr = 64'hFFFF_FFFF;
-    plant.baseline = 131072.0;
-    plant.contrast = 0.0;
-    plant.laser_depth = 0.0;
-    plant.dark_level = 0.0;
-    plant.forced_error = 100000.0;
+    forced_plant(100000.0, 131072.0, 0.0);
 
     // a 30011-tick second, started before the first word loads
     tod_tps = 30011;
