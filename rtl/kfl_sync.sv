@@ -1,5 +1,6 @@
 module kfl_sync #(
     parameter int unsigned Width = 1,
+    parameter int unsigned Stages = 2,
     parameter logic [Width-1:0] ResetValue = '0
 ) (
     input  logic             clk_i,
@@ -9,19 +10,29 @@ module kfl_sync #(
 );
 
   logic [Width-1:0] meta_q;
-  logic [Width-1:0] sync_q;
+  logic [Stages-2:0][Width-1:0] sync_q;
 
-  // two flops, the first may go metastable
+  // the first flop may go metastable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q <= ResetValue;
-      sync_q <= ResetValue;
+      sync_q <= {(Stages - 1) {ResetValue}};
     end else begin
       meta_q <= d_i;
-      sync_q <= meta_q;
+      sync_q[Stages-2] <= meta_q;
+      for (int stage = 0; stage + 2 < Stages; stage++) begin
+        sync_q[stage] <= sync_q[stage+1];
+      end
     end
   end
 
-  assign q_o = sync_q;
+  assign q_o = sync_q[0];
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Stages >= 2)
+    else $error("kfl_sync: at least two stages");
+  end
+`endif
 
 endmodule
