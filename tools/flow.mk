@@ -2,7 +2,7 @@
 
 SIM            ?= poppy
 SIM_CMD        ?= $(SIM) sim
-SIM_RANDINIT    = --two-state=random:$$seed --two-state-module kfl_top
+SIM_RANDINIT    = --two-state=random:$$seed --two-state-module $$module
 SIM_NETLIST     = -nospecify
 
 SYNTH          ?= gatesyn
@@ -16,7 +16,7 @@ SLOW_LIBS       = $(PDK_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # whole design read with latches, loops, undriven and multiply driven nets refused
-ELAB_CMD        = $(SYNTH) lint --top kfl_top --rules chip --no-latches -F rtl/kfl.f
+ELAB_CMD        = $(SYNTH) lint --top $(1) --rules chip --no-latches -F $(2)
 
 SYNTH_CMD       = $(SYNTH) tools/synth.tcl
 

@@ -1,5 +1,5 @@
 set out $::env(SYNTH_OUT)
-set top kfl_top
+set top $::env(TOP)
 
 set_thread_count $::env(SYNTH_THREADS)
 read_liberty -dont_use $::env(SYNTH_DONT_USE) {*}$::env(SLOW_LIBS)
