@@ -2,9 +2,28 @@ include tools/flow.mk
 include pnr/pnr.mk
 
 BUILD    ?= build
-RTL_LIST  = rtl/kfl.f
-TOP       = kfl_top
 JOBS     ?= $(shell nproc)
+
+# blocks: top, file list, constraints, layout settings and area target; the
+# test lists of the DDMTD block are dv/tests/dd_*.list
+BLOCKS       = kfl dd
+BLOCK       ?= kfl
+kfl_TOP      = kfl_top
+kfl_RTL      = rtl/kfl.f
+kfl_SDC      = syn/kfl.sdc
+kfl_PNR      = pnr/config.mk
+kfl_AREA     = 15000
+dd_TOP       = kfl_dd_top
+dd_RTL       = rtl/kfl_dd.f
+dd_SDC       = syn/kfl_dd.sdc
+dd_PNR       = pnr/kfl_dd.mk
+dd_AREA      = 5000
+
+TOP       = $($(BLOCK)_TOP)
+RTL_LIST  = $($(BLOCK)_RTL)
+SDC       = $($(BLOCK)_SDC)
+PNR_CONFIG = $($(BLOCK)_PNR)
+SYN_DIR   = $(BUILD)/syn/$(BLOCK)
 
 export SIM_CMD
 export SIM_RANDINIT
@@ -22,12 +41,22 @@ check-tools:
 
 # slang waiver: defaults are kept in fully covered enum cases so that an
 # encoding left by a random initial state still decodes to a known value
+define LINT_BLOCK
+	verilator --lint-only -Wall --top-module $($(1)_TOP) -F $($(1)_RTL)
+	slang --top $($(1)_TOP) -F $($(1)_RTL) -Wextra -Wno-case-redundant-default -Werror
+
+endef
+
+define ELAB_BLOCK
+	$(call ELAB_CMD,$($(1)_TOP),$($(1)_RTL))
+
+endef
+
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) -F $(RTL_LIST)
-	slang --top $(TOP) -F $(RTL_LIST) -Wextra -Wno-case-redundant-default -Werror
+	$(foreach block,$(BLOCKS),$(call LINT_BLOCK,$(block)))
 
 elab:
-	$(ELAB_CMD)
+	$(foreach block,$(BLOCKS),$(call ELAB_BLOCK,$(block)))
 
 # expected closed-loop response, computed from the loop's transfer function
 loop-tf:
@@ -37,14 +66,15 @@ test: loop-tf
 	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test
 
 synth:
-	mkdir -p $(BUILD)/syn
-	SYNTH_OUT=$(BUILD)/syn SYNTH_THREADS=$(SYNTH_THREADS) SLOW_LIBS="$(SLOW_LIBS)" \
-	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=syn/kfl.sdc \
-	  $(SYNTH_CMD) > $(BUILD)/syn/synth.log 2>&1 || (tail -30 $(BUILD)/syn/synth.log; exit 1)
-	python3 syn/report.py $(BUILD)/syn
+	mkdir -p $(SYN_DIR)
+	SYNTH_OUT=$(SYN_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SLOW_LIBS="$(SLOW_LIBS)" \
+	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=$(SDC) TOP=$(TOP) \
+	  $(SYNTH_CMD) > $(SYN_DIR)/synth.log 2>&1 || (tail -30 $(SYN_DIR)/synth.log; exit 1)
+	python3 syn/report.py $(SYN_DIR) --area-target $($(BLOCK)_AREA)
 
+# line, branch and cover-point coverage of the first block
 coverage: loop-tf
-	python3 dv/coverage.py --jobs $(JOBS) --out $(BUILD)/cov
+	python3 dv/coverage.py --block kfl --jobs $(JOBS) --out $(BUILD)/cov
 
 # units whose share of the mutation table runs, added as each unit's own tests pass
 MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg

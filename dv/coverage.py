@@ -222,7 +222,7 @@ def build(top, filelist, out, jobs, reuse):
 def run(test, binary, out, timeout):
     args = []
     for word in test["args"]:
-        if word == "randinit":
+        if word.startswith("randinit"):
             args.append("+verilator+rand+reset+2")
         else:
             args.append(word)
@@ -284,6 +284,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--block", choices=["kfl", "dd"], required=True)
     parser.add_argument("--reuse-builds", action="store_true",
                         help="run the simulators already built under --out")
     parser.add_argument("--report-only", action="store_true",
@@ -291,7 +292,7 @@ def main():
     opts = parser.parse_args()
 
     out = ROOT / opts.out
-    tests = read_lists(set())
+    tests = read_lists(set(), opts.block)
     if not tests:
         sys.exit("no test lists in dv/tests")
     known = read_known()

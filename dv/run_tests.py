@@ -14,9 +14,16 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 
-def read_lists(names):
+def list_block(path):
+    # the DDMTD block's lists are named dd_*.list, every other list is Khojak-FLL's
+    return "dd" if path.name.startswith("dd_") else "kfl"
+
+
+def read_lists(names, block=None):
     tests = []
     for path in sorted((ROOT / "dv" / "tests").glob("*.list")):
+        if block and list_block(path) != block:
+            continue
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -47,8 +54,11 @@ def read_known():
 def run(test, sim_cmd, randinit, out_dir, timeout):
     args = []
     for word in test["args"]:
-        if word == "randinit":
-            args += shlex.split(randinit.replace("$seed", test["seed"]))
+        if word.startswith("randinit"):
+            module = word.partition("=")[2]
+            if not module:
+                raise ValueError(f"{test['name']}: randinit needs the module, as randinit=NAME")
+            args += shlex.split(randinit.replace("$seed", test["seed"]).replace("$module", module))
         else:
             args.append(word)
     cmd = shlex.split(sim_cmd) + ["-F", test["filelist"], "--top", test["top"],
@@ -76,13 +86,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
+    parser.add_argument("--block", choices=["kfl", "dd"], help="only this block's lists")
     opts = parser.parse_args()
 
     sim_cmd = os.environ.get("SIM_CMD")
     randinit = os.environ.get("SIM_RANDINIT", "")
     if not sim_cmd:
         sys.exit("SIM_CMD is not set (the make include in tools/ sets it)")
-    tests = read_lists(set(opts.names))
+    tests = read_lists(set(opts.names), opts.block)
     if not tests:
         sys.exit("no test selected")
     known = read_known()

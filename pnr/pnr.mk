@@ -1,17 +1,17 @@
 include tools/release.mk
 
-PNR_DIR      = $(BUILD)/pnr
+PNR_DIR      = $(BUILD)/pnr/$(BLOCK)
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_REPORTS  = $(PNR_DIR)/reports/asap7/$(TOP)/base
 PNR_FLOW     = $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARS) \
-               DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PROJECT_ROOT=$(CURDIR) \
-               SYNTH_NETLIST_FILES=$(abspath $(BUILD)/syn/$(TOP).v) \
+               DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) PROJECT_ROOT=$(CURDIR) \
+               SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(TOP).v) \
                WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(JOBS)
 
-EQUIV_DIR    = $(BUILD)/equiv
+EQUIV_DIR    = $(BUILD)/equiv/$(BLOCK)
 EQUIV_NETS   = synth route
 
-GLS_DIR      = $(BUILD)/gls
+GLS_DIR      = $(BUILD)/gls/$(BLOCK)
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_TESTS    = reg_reset commit_boundary
@@ -41,9 +41,9 @@ pnr-check:
 equiv: pnr
 	rm -rf $(EQUIV_DIR)
 	mkdir -p $(EQUIV_DIR)/in
-	cp $(BUILD)/syn/$(TOP).v $(EQUIV_DIR)/in/synth.v
+	cp $(SYN_DIR)/$(TOP).v $(EQUIV_DIR)/in/synth.v
 	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/route.v
-	cp -r $(BUILD)/syn/stages $(EQUIV_DIR)/in/stages
+	cp -r $(SYN_DIR)/stages $(EQUIV_DIR)/in/stages
 	$(call equiv_ref,$(EQUIV_DIR)/in/ref.v) > $(EQUIV_DIR)/ref.out 2>&1 \
 	  || (cat $(EQUIV_DIR)/ref.out; exit 1)
 	cd "$$(realpath $(EQUIV_DIR))"; failed=0; for net in $(EQUIV_NETS); do \
@@ -58,5 +58,5 @@ equiv: pnr
 gls: synth
 	rm -rf $(GLS_DIR)
 	mkdir -p $(GLS_DIR)
-	GLS_CMD="$(GLS_CMD)" python3 dv/gls/run.py --netlist $(BUILD)/syn/$(TOP).v --out $(GLS_DIR) \
+	GLS_CMD="$(GLS_CMD)" python3 dv/gls/run.py --netlist $(SYN_DIR)/$(TOP).v --out $(GLS_DIR) \
 	  --cells $(GLS_CELLS) --tests $(GLS_TESTS)

@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 """Summarizes a synthesis run and checks it against the area and multiplier targets."""
 
+import argparse
 import gzip
 import pathlib
 import re
 import sys
 
-AREA_TARGET_UM2 = 15000.0
 MULTIPLIERS = 1
 
 
@@ -24,7 +24,12 @@ def need(pattern, text, what):
 
 
 def main():
-    out = pathlib.Path(sys.argv[1])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out")
+    parser.add_argument("--area-target", type=float, required=True, help="um2")
+    opts = parser.parse_args()
+    out = pathlib.Path(opts.out)
+    area_target = opts.area_target
     area = float(need(r"([0-9.]+)", (out / "area.rpt").read_text(), "design area").group(1))
     setup = float(need(r"(-?[0-9.]+)", (out / "wns.rpt").read_text(), "worst setup slack").group(1))
     hold_text = (out / "whs.rpt").read_text()
@@ -37,12 +42,12 @@ def main():
         sys.exit("synthesis report: no word-level stage of the run to count multipliers in")
     multipliers = len(re.findall(r"^\s*\\\$mul\s", read(words[0]), re.M))
 
-    print(f"standard-cell area  {area:10.1f} um2   target < {AREA_TARGET_UM2:.0f}")
+    print(f"standard-cell area  {area:10.1f} um2   target < {area_target:.0f}")
     print(f"multipliers         {multipliers:10d}       target = {MULTIPLIERS}")
     print(f"worst setup slack   {setup:10.1f} ps    target >= 0")
     print(f"worst hold slack    {hold}")
     misses = []
-    if area >= AREA_TARGET_UM2:
+    if area >= area_target:
         misses.append("area")
     if multipliers != MULTIPLIERS:
         misses.append("multiplier count")

@@ -25,7 +25,7 @@ def find_test(name):
 
 def netlist_run(name, top, filelist, seed, args):
     # the netlist starts from unknown state, so a random start state has no meaning here
-    if "randinit" in args:
+    if any(word.startswith("randinit") for word in args):
         sys.exit(f"gls: test {name} asks for a random start state")
     netlist_list = GLS / pathlib.Path(filelist).name
     if not netlist_list.exists():
