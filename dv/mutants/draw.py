@@ -12,7 +12,11 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WORK = ROOT / "build" / "mutants" / "draw"
 
-UNITS = ["seq", "acq", "lia", "alu", "srv", "syn", "tod", "reg"]
+BLOCK_UNITS = {
+    "kfl": ["seq", "acq", "lia", "alu", "srv", "syn", "tod", "reg"],
+    "dd": ["dd_cdc", "dd_hctl", "dd_tag", "dd_pd", "dd_mac", "dd_srv", "dd_reg"],
+}
+UNITS = BLOCK_UNITS["kfl"]
 COLUMNS = ["id", "unit", "file", "line", "old_text", "new_text", "class", "test", "waiver"]
 TOTAL = 30
 MIN_PER_UNIT = 2
@@ -569,7 +573,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, metavar="N", help="append N new rows to the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--block", choices=sorted(BLOCK_UNITS), default="kfl",
+                        help="block whose units the lines are drawn from")
     opts = parser.parse_args()
+
+    global UNITS
+    UNITS = BLOCK_UNITS[opts.block]
 
     if opts.list:
         for row in candidates():
@@ -597,7 +606,7 @@ def main():
                 handle.write("\t".join(r) + "\n")
 
     for unit in UNITS:
-        print(f"{unit:4s} candidates {sizes[unit]:4d}  drawn {counts[unit]:2d} "
+        print(f"{unit:6s} candidates {sizes[unit]:4d}  drawn {counts[unit]:2d} "
               f"({control[unit]} control, {counts[unit] - control[unit]} data)")
     print(f"wrote {TABLE.relative_to(ROOT)}")
 
