@@ -29,6 +29,7 @@ module kfl_reg
     output kfl_mode_cmd_t              mode_cmd_o,
     output kfl_tod_ctrl_t              tod_ctrl_o,
     output logic                       armed_o,
+    output logic                       cfg_err_o,
     output logic                       chk_req_valid_o,
     input  logic                       chk_req_ready_i,
     output req_t                       chk_req_o,
@@ -540,15 +541,10 @@ module kfl_reg
   end
 
   assign armed_o = armed;
+  assign cfg_err_o = commit_error;
 
   // interrupts
-  logic [NumIrq-1:0] irq_events;
   logic [NumIrq-1:0] irq_clear;
-
-  always_comb begin
-    irq_events = irq_evt_i;
-    irq_events[IrqCfgErr] = commit_error;
-  end
 
   assign irq_clear = (write_ok && index == IdxIrqRaw) ? apb_i.pwdata[NumIrq-1:0]
       & lane_mask[NumIrq-1:0] : '0;
@@ -558,7 +554,7 @@ module kfl_reg
       irq_raw_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_events;
+      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_evt_i;
       irq_q <= |(irq_raw_q & irq_en_q);
     end
   end

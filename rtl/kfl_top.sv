@@ -14,7 +14,10 @@ module kfl_top
   input  logic [CFG.DataW/8-1:0] pstrb_i,
   input  logic [2:0]             pprot_i,
   output logic [CFG.DataW-1:0]   prdata_o,
+  // verilator lint_off SYNCASYNCNET
+  // pready is the internal reset, which the assertions also sample
   output logic                   pready_o,
+  // verilator lint_on SYNCASYNCNET
   output logic                   pslverr_o,
   output logic                   irq_o,
   // adc
@@ -68,6 +71,7 @@ module kfl_top
   logic lock_evt;
   logic unlock_evt;
   logic holdover_evt;
+  logic cfg_err_evt;
   logic [NumIrq-1:0] irq_evt;
 
   logic [NumAluReq-1:0] alu_req_valid;
@@ -115,7 +119,7 @@ module kfl_top
   assign irq_evt[IrqUnlock]   = unlock_evt;
   assign irq_evt[IrqAdcFault] = adc_fault;
   assign irq_evt[IrqHoldover] = holdover_evt;
-  assign irq_evt[IrqCfgErr]   = 1'b0;
+  assign irq_evt[IrqCfgErr]   = cfg_err_evt;
   assign irq_evt[IrqSeqFault] = seq_fault;
 
   assign stat.running = evt.running;
@@ -145,6 +149,7 @@ module kfl_top
     .mode_cmd_o    (mode_cmd),
     .tod_ctrl_o    (tod_ctrl),
     .armed_o       (armed),
+    .cfg_err_o     (cfg_err_evt),
     .chk_req_valid_o(alu_req_valid[AluPortCheck]),
     .chk_req_ready_i(alu_req_ready[AluPortCheck]),
     .chk_req_o     (alu_req[AluPortCheck]),
@@ -342,5 +347,40 @@ module kfl_top
     .pps_o     (pps_o),
     .pps_fine_o(pps_fine_o)
   );
+
+`ifndef SYNTHESIS
+  // laser dac away from MID, once loaded after reset
+  logic dac_loaded_q;
+  logic dac_away;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      dac_loaded_q <= 1'b0;
+    end else if (laser_dac_load_o) begin
+      dac_loaded_q <= 1'b1;
+    end
+  end
+
+  assign dac_away = dac_loaded_q && laser_dac_word_o != stat.las_word;
+
+  // synthesizer loads in the guard slot, so never during free evolution
+  a_syn_load_in_guard :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    syn_int_load_o || syn_out_load_o |-> evt.phase == PH_GUARD);
+
+  // The DAC word follows the phase by one tick. It shows HI from the tick after
+  // the first PUMP tick and MID again from the tick after the first DARK tick.
+  a_dither_in_pump :
+  assert property (@(posedge clk_i) disable iff (!rst_n) dac_away |-> $past(evt.phase) == PH_PUMP);
+
+  // reset
+  // The check of a rise starts in the second tick of a reset, because the
+  // first compares with a sample taken before the reset, or before time 0.
+  a_no_cnv_in_reset :
+  assert property (@(posedge clk_i) !rst_n ##1 !rst_n |-> !$rose(adc_cnv_o));
+
+  a_not_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_n |-> !pready_o);
+`endif
 
 endmodule
