@@ -9,8 +9,8 @@ equiv_ref       = $(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS)) -F 
                   -o $(1) --findings $(1).found
 
 # The job turns the control rule off, because the checker finds no partner
-# for the second reset synchronizer stage in the reference's two-bit register
-# and gives no answer. The README has the details.
+# for the second reset synchronizer stage and gives no answer. The tool flow
+# notes in this folder have the details.
 EQUIV_JOB_TMPL  = tools/equiv_job.tmpl
 EQUIV_JOB_LIBS  = $(subst $(space),$(comma) ,$(strip $(patsubst %,'%',$(SLOW_LIBS))))
 EQUIV_RUN       = $(EQUIV) --config
