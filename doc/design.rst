@@ -8,8 +8,8 @@ demodulates a four-cycle detuning pattern. Once per lock-in period it updates a
 frequency servo, and in the guard slot of every cycle it writes two 48-bit
 synthesizer words. A time-of-day counter runs on the corrected period and emits
 a 1PPS edge placed to a sixteenth of a tick. Software sees the block through
-32-bit APB4 registers, which are specified with every port in the interface
-specification (``interface.rst``).
+32-bit APB4 registers, which are specified with every port in the Khojak-FLL
+interface specification.
 
 The block has one clock, ``clk_i`` (425 MHz, one tick is 2.353 ns, one fine
 step is a sixteenth of a tick) and one asynchronous active-low reset,

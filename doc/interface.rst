@@ -5,8 +5,8 @@ This document gives everything that can be seen at the ports and registers of
 ``kfl_top``, with the timing and the outcome of every case where two requests
 meet. Ticks are periods of ``clk_i``. "Tick n" is the clock period between two
 rising edges, and a registered output "shows" a value in a tick when it holds
-that value throughout the tick. The internal design is in the design
-specification (``design.rst``).
+that value throughout the tick. The internal design is in the Khojak-FLL
+design specification.
 
 Ports
 -----

@@ -48,9 +48,11 @@ It targets ASAP7 at one clock of 425 MHz.
 - APB4 registers with staging, checked commit and six interrupts. The C
   register header is `sw/kfl_regs.h`.
 
-The specification is `doc/design.rst` (the design) and `doc/interface.rst`
-(ports, protocols and registers). `doc/design_review.rst` holds the review of
-the plan and `doc/test_plan.rst` the tests and cover points.
+The block is specified in two documents: the design specification
+(`doc/design.rst`) and the interface specification (`doc/interface.rst`), which
+gives the ports, protocols and registers. The design review
+(`doc/design_review.rst`) holds the review of the plan, and the test plan
+(`doc/test_plan.rst`) lists the tests and cover points.
 
 ## Building and testing
 
@@ -103,6 +105,8 @@ figures are printed by the tests as `METRIC` lines.
   checker finds no partner for the second reset-synchronizer stage and gives
   no answer with it on. Glitches on clocks and resets are therefore not
   checked by equivalence. Both netlists are proved equivalent otherwise.
+  A synchronizer coded as two single-bit flops was tried and still gets no
+  answer, so the two-bit coding was kept (details in `tools/`).
 - SEQ_FAULT (a late WORD) cannot occur at the top level in a configuration
   that passed CHECK, so its top-level cover point is never hit. The unit test
   `syn_late` forces late words and checks the skipped load, the discarded
