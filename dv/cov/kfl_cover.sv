@@ -147,8 +147,6 @@ module kfl_cover
   cover property ($rose(stat_i.y_sat));
   cp_sat_i :
   cover property ($rose(stat_i.i_sat));
-  cp_sat_d :
-  cover property ($rose(stat_i.d_sat));
   cp_sat_ac :
   cover property ($rose(stat_i.ac_sat));
   cp_sat_al :
@@ -184,6 +182,8 @@ module kfl_cover
 
 endmodule
 
+// unit testbenches that take this file for cp_sat_d alone define KFL_COVER_UNIT
+`ifndef KFL_COVER_UNIT
 bind kfl_top kfl_cover u_cover (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -210,4 +210,29 @@ bind kfl_top kfl_cover u_cover (
     .tod_ctrl_i      (tod_ctrl),
     .tod_stat_i      (tod_stat),
     .pps_i           (pps_o)
+);
+`endif
+
+// d_sat at the servo's own port, so that the servo's testbench, which drives d to its
+// limits, reaches it as well as kfl_top
+module kfl_cover_srv (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic d_sat_i
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  cp_sat_d :
+  cover property ($rose(d_sat_i));
+
+endmodule
+
+bind kfl_srv kfl_cover_srv u_cover_srv (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .d_sat_i(d_sat_o)
 );
