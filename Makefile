@@ -58,9 +58,11 @@ lint:
 elab:
 	$(foreach block,$(BLOCKS),$(call ELAB_BLOCK,$(block)))
 
-# expected closed-loop response, computed from the loop's transfer function
+# expected closed-loop responses, computed from each loop's transfer function
 loop-tf:
 	python3 dv/model/loop_tf.py --out build/loop_tf/expected.txt
+	python3 dv/ddmtd/dd_loop_tf.py --loop helper --out build/dd_loop_tf/helper.txt
+	python3 dv/ddmtd/dd_loop_tf.py --loop main --out build/dd_loop_tf/main.txt
 
 test: loop-tf
 	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test

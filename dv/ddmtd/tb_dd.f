@@ -1,0 +1,6 @@
+--timescale 1ps/1ps
+-F ../../rtl/kfl_dd.f
+../tb/kfl_apb_if.sv
+kfl_dd_clk_pkg.sv
+kfl_dd_model_pkg.sv
+tb_dd.sv
