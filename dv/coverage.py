@@ -15,10 +15,19 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import read_known, read_lists
-COVER_FILE = ROOT / "dv" / "cov" / "kfl_cover.sv"
+# per block: cover points, the top whose builds bind them, the list of cover
+# points no test reaches, and the file list whose sources are measured
+BLOCKS = {
+    "kfl": {"cover": "kfl_cover.sv", "top": "kfl_top.sv", "unhit": "known_unhit.txt",
+            "rtl": "rtl/kfl.f"},
+    "dd": {"cover": "kfl_dd_cover.sv", "top": "kfl_dd_top.sv", "unhit": "dd_known_unhit.txt",
+           "rtl": "rtl/kfl_dd.f"},
+}
+COVER_FILE = ROOT / "dv" / "cov" / BLOCKS["kfl"]["cover"]
+COVER_TOP = BLOCKS["kfl"]["top"]
+KNOWN_UNHIT = ROOT / "dv" / "cov" / BLOCKS["kfl"]["unhit"]
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 OVERRIDES = ROOT / "dv" / "cov" / "overrides.txt"
-KNOWN_UNHIT = ROOT / "dv" / "cov" / "known_unhit.txt"
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
 LARGE_SOURCE = 2_000_000
@@ -80,7 +89,7 @@ def read_known_unhit(names):
     entries = read_reasoned(KNOWN_UNHIT, r"(cp_\w+)\s+(\S.*)", "cp_NAME reason")
     for name in entries:
         if name not in names:
-            sys.exit(f"known_unhit.txt: {name} is not a cover point of {relative(COVER_FILE)}")
+            sys.exit(f"{KNOWN_UNHIT.name}: {name} is not a cover point of {relative(COVER_FILE)}")
     return {name: reason for name, (reason,) in entries.items()}
 
 
@@ -169,7 +178,7 @@ def build_filelist(path, folder):
 
 def build(top, filelist, out, jobs, reuse):
     sources = filelist_sources(ROOT / filelist)
-    extra = [str(COVER_FILE)] if any(s.name == "kfl_top.sv" for s in sources) else []
+    extra = [str(COVER_FILE)] if any(s.name == COVER_TOP for s in sources) else []
     obj = out / "obj"
     if reuse and (obj / "sim").exists():
         return top, True, 0.0, bool(extra)
@@ -291,13 +300,21 @@ def main():
                         help="report again from the merged data of the last run")
     opts = parser.parse_args()
 
+    global COVER_FILE, COVER_TOP, KNOWN_UNHIT
+    block = BLOCKS[opts.block]
+    COVER_FILE = ROOT / "dv" / "cov" / block["cover"]
+    COVER_TOP = block["top"]
+    KNOWN_UNHIT = ROOT / "dv" / "cov" / block["unhit"]
+    measured = {relative(str(path)) for path in filelist_sources(ROOT / block["rtl"])}
+
     out = ROOT / opts.out
     tests = read_lists(set(), opts.block)
     if not tests:
-        sys.exit("no test lists in dv/tests")
+        sys.exit(f"no test lists of block {opts.block} in dv/tests")
     known = read_known()
-    exclusions = read_exclusions()
-    overrides = read_overrides(tests)
+    exclusions = {key: reason for key, reason in read_exclusions().items() if key[0] in measured}
+    overrides = {name: entry for name, entry in read_overrides(read_lists(set())).items()
+                 if name in {test["name"] for test in tests}}
     for test in tests:
         if test["name"] in overrides:
             test["args"] = with_overrides(test["args"], overrides[test["name"]][0])
@@ -387,7 +404,7 @@ def main():
             user[fields.get("o", "")] += count
             continue
         name = relative(fields.get("f", ""))
-        if not name.startswith("rtl/"):
+        if name not in measured:
             continue
         kind = fields.get("t", "")
         if kind not in ("line", "branch"):
@@ -395,7 +412,7 @@ def main():
         key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
         counts[key] += count
     if not counts:
-        sys.exit("no rtl/ points in the merged data")
+        sys.exit(f"no points of {block['rtl']} in the merged data")
 
     used_exclusions = set()
     totals = {kind: collections.Counter() for kind in ("line", "branch")}
@@ -466,7 +483,7 @@ def main():
             report.append(f"  {name}: {known_unhit[name]}")
     for name in names:
         if name in hit and name in known_unhit:
-            report.append(f"listed in known_unhit.txt but hit, remove it from the list: {name}")
+            report.append(f"listed in {KNOWN_UNHIT.name} but hit, remove it from the list: {name}")
     (out / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
@@ -476,7 +493,7 @@ def main():
     if branches_pct < TARGET_BRANCHES:
         failures.append(f"branch coverage {branches_pct:.1f}% is under {TARGET_BRANCHES:.0f}%")
     for name in unhit_new:
-        failures.append(f"cover point {name} not hit and not in known_unhit.txt")
+        failures.append(f"cover point {name} not hit and not in {KNOWN_UNHIT.name}")
     for item in failures:
         print(f"error: {item}")
     print(f"METRIC coverage_lines={lines_pct:.1f} coverage_branches={branches_pct:.1f} "
