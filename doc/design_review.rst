@@ -92,7 +92,8 @@ covers the case; where that test does not exist yet, the row says so.
      - high
      - P is set to 0 at loss of lock, after every fold and on entry to SWEEP
        and ACQUIRE.
-     - ``unlock_hold``
+     - ``unlock_hold`` (forced error), ``unlock_hold_closed`` (line step of
+       three half-widths on the plant model)
    * - S2
      - One lost conversion during the sweep shortened the central candidate's
        sum, so a side fringe won.

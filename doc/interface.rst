@@ -218,6 +218,12 @@ Time of day and 1PPS
 ``TPS`` and stays 1 for ``PPS_WIDTH`` ticks (a wrap during a pulse restarts
 it). ``pps_fine_o`` shows ``15 - floor(16 * r)`` in the rising tick, with r
 the corrected time past the second just after the wrap, or 0 when ``r >= 1``.
+
+The time of day is updated at the end of every tick by the increment in
+effect during that tick. An output word loaded in a port load tick (the tick in
+which ``syn_out_load_o`` is 1), together with the slew rate of a slew that
+starts there, is first added in the update at the end of the next tick. The
+update at the end of the port load tick still adds the previous increment.
 The design specification gives the counter, the phase step and the slew.
 
 APB4

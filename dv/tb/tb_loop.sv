@@ -387,34 +387,57 @@ module tb_loop;
   // time of day driven by the output words seen at the port
   // the model starts at the first 1PPS after TPS is written, where the
   // fraction is still 0 because no word has loaded yet
+  // two more copies add each new word one update early and one update late,
+  // so that a test can show where its edges tell the readings apart
+  localparam int TodSpec = 0;
+  localparam int TodEarly = 1;
+  localparam int TodLate = 2;
+  localparam int TodReadings = 3;
+  localparam longint FracMask = (64'sd1 <<< 52) - 1;
+
   bit tod_on = 1'b0;
   bit tod_synced = 1'b0;
-  longint tod_ticks;
-  longint tod_frac;
-  longint tod_inc;
   longint tod_tps;
   longint pps_width;
+  longint tod_ticks[TodReadings];
+  longint tod_frac[TodReadings];
+  longint tod_word;
+  longint tod_word_used;
   longint pps_rise_tick = -1;
   int pps_fine_expected;
   int pps_count;
-  int pps_fine_changes;
+  int pps_apart[TodReadings];
   logic prev_pps = 1'b0;
 
-  localparam longint FracMask = (64'sd1 <<< 52) - 1;
+  // one update, giving the fine code of the 1PPS edge it starts or -1
+  function automatic int tod_advance(inout longint ticks, inout longint frac, input longint inc,
+                                     input longint tps);
+    longint sum;
+    sum = frac + inc;
+    frac = sum & FracMask;
+    ticks += 1 + (sum >>> 52);
+    if (ticks < tps) return -1;
+    ticks -= tps;
+    return (ticks == 0) ? 15 - int'(frac >>> 48) : 0;
+  endfunction
 
   task automatic tod_tick();
-    longint sum;
+    longint inc[TodReadings];
+    int code[TodReadings];
     bit expect_high;
     if (!tod_synced) begin
       if (pps === 1'b1 && prev_pps === 1'b0) begin
         tod_synced = 1'b1;
-        tod_ticks = 0;
-        tod_frac = 0;
-        tod_inc = 0;
+        foreach (tod_ticks[k]) begin
+          tod_ticks[k] = 0;
+          tod_frac[k] = 0;
+          pps_apart[k] = 0;
+        end
+        tod_word = 0;
+        tod_word_used = 0;
         pps_rise_tick = tick;
         pps_fine_expected = 15;
         pps_count = 0;
-        pps_fine_changes = 0;
       end
       prev_pps = pps;
       if (!tod_synced) return;
@@ -432,21 +455,94 @@ module tb_loop;
     prev_pps = pps;
 
     // update at the end of this tick
-    // the increment loaded in the port load tick is used from the next update on
-    sum = tod_frac + tod_inc;
-    tod_frac = sum & FracMask;
-    tod_ticks += 1 + (sum >>> 52);
-    if (tod_ticks >= tod_tps) begin
-      tod_ticks -= tod_tps;
+    // a word loaded in this tick is first added by the next update
+    inc[TodSpec] = tod_word;
+    inc[TodEarly] = (out_load === 1'b1) ? longint'($signed(out_word)) : tod_word;
+    inc[TodLate] = tod_word_used;
+    foreach (code[k]) code[k] = tod_advance(tod_ticks[k], tod_frac[k], inc[k], tod_tps);
+    if (code[TodSpec] >= 0) begin
       pps_rise_tick = tick + 1;
-      if (tod_ticks == 0) begin
-        if (15 - int'(tod_frac >>> 48) != pps_fine_expected) pps_fine_changes++;
-        pps_fine_expected = 15 - int'(tod_frac >>> 48);
-      end else begin
-        pps_fine_expected = 0;
+      pps_fine_expected = code[TodSpec];
+      foreach (code[k]) if (code[k] != code[TodSpec]) pps_apart[k]++;
+    end
+    tod_word_used = tod_word;
+    if (out_load === 1'b1) tod_word = longint'($signed(out_word));
+  endtask
+
+  // The readings differ in time by the present increment, at most 2^-20
+  // tick, so their edges part only where the fraction crosses a sixteenth
+  // within one update. TPS is rewritten just after an edge so that the next
+  // edge falls on such an update, found by stepping the model ahead with the
+  // present increment.
+  localparam longint PlanLead = 400;
+  localparam longint PlanHorizon = 64'd1 << 20;
+
+  task automatic pps_apart_edge(input int other, input string phase);
+    longint ticks[TodReadings];
+    longint frac[TodReadings];
+    longint other_before;
+    longint tps;
+    longint rise;
+    int count;
+    int apart;
+    int spec_code;
+    int other_code;
+    string other_edge;
+    string other_name;
+    bit found;
+
+    count = pps_count;
+    wait (pps_count > count);
+    #1;
+    if (tod_word != tod_word_used || tod_word != model.y) begin
+      fail($sformatf("%s: the increment is still moving, no edge planned", phase));
+      return;
+    end
+
+    // search
+    foreach (ticks[k]) begin
+      ticks[k] = tod_ticks[k];
+      frac[k] = tod_frac[k];
+    end
+    found = 1'b0;
+    for (longint n = 1; n <= PlanHorizon && !found; n++) begin
+      other_before = ticks[other];
+      void'(tod_advance(ticks[TodSpec], frac[TodSpec], tod_word, 64'sh7FFF_FFFF_FFFF));
+      void'(tod_advance(ticks[other], frac[other], tod_word, 64'sh7FFF_FFFF_FFFF));
+      if (n >= PlanLead) begin
+        tps = ticks[TodSpec];
+        spec_code = 15 - int'(frac[TodSpec] >>> 48);
+        if (other_before >= tps || ticks[other] < tps) other_code = -1;
+        else if (ticks[other] > tps) other_code = 0;
+        else other_code = 15 - int'(frac[other] >>> 48);
+        found = other_code != spec_code;
+        rise = tick + n + 1;
       end
     end
-    if (out_load === 1'b1) tod_inc = longint'($signed(out_word));
+    if (!found) begin
+      fail($sformatf("%s: no update within %0d ticks separates the readings", phase, PlanHorizon));
+      return;
+    end
+
+    // place the edge
+    reg_write(RegTps, 32'(tps));
+    tod_tps = tps;
+    if (tod_ticks[TodSpec] + 16 > tps || tick + 16 > rise)
+      fail($sformatf("%s: TPS %0d written too late", phase, tps));
+
+    // the edge itself
+    count = pps_count;
+    apart = pps_apart[other];
+    wait (pps_count > count);
+    if (tick != rise) fail($sformatf("%s: 1PPS in tick %0d, planned for tick %0d", phase, tick, rise));
+    if (pps_apart[other] == apart)
+      fail($sformatf("%s: the planned edge in tick %0d does not separate the readings", phase, rise));
+    if (other == TodEarly) other_name = "early";
+    else other_name = "late";
+    if (other_code < 0) other_edge = "another tick";
+    else other_edge = $sformatf("fine %0d", other_code);
+    $display("%s: 1PPS in tick %0d fine %0d, the %s reading gives %s", phase, rise, spec_code,
+             other_name, other_edge);
   endtask
 
   // monitors on the falling edge, half a tick away from every flop
@@ -1501,6 +1597,68 @@ module tb_loop;
     repeat (2) next_pattern();
   endtask
 
+  task automatic test_unlock_hold_closed();
+    longint last_i;
+    longint last_d;
+    longint residue;
+    longint sum;
+    longint expected_y;
+    longint p_last;
+    longint y_stale;
+    int hold_patterns;
+    default_loop();
+    model.auto_hold = 1'b1;
+    model.kd_mantissa = model.kd_mantissa * 4;
+    plant.shot_scale = 3.0;
+    osc.offset = 0.1 * HalfWidthLsb;
+    osc.aging_per_tick = 8.0 / 8246.0;
+    configure();
+    start_run();
+    acquire_lock(40);
+    repeat (60) next_pattern();
+    if (reg_d >>> 16 == 0) fail("no drift rate learned before the line step");
+    clear_irq(IrqLock);
+
+    // step the line by three half-widths at a pattern boundary
+    plant.line_step = 3.0 * HalfWidthLsb;
+    plant.line_step_tick = now_ticks();
+    for (int n = 0; n < 6 && reg_status[5:3] == 3'(MODE_LOCKED); n++) next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("loss of lock with AUTO_HOLD did not enter holdover");
+    if (!reg_irq[IrqUnlock] || !reg_irq[IrqHoldover]) fail("UNLOCK and HOLDOVER not both raised");
+
+    // the P term of the update that declared the loss must leave no trace
+    p_last = gain_term(reg_err, model.kp_mantissa, model.kp_shift);
+    last_i = model.last_fint;
+    last_d = model.last_drift;
+    y_stale = sat33(last_i + p_last);
+    $display("METRIC unlock_hold_closed_p_last=%0d last_good_i=%0d last_good_d=%0d", p_last, last_i, last_d);
+    if (abs64(reg_err) <= model.unlock_thr) fail("the last update before holdover passed the unlock test");
+    if (abs64(p_last) < 64 + 4 * abs64(last_d >>> 16))
+      fail($sformatf("the last P term %0d is too small to tell from the drift", p_last));
+    if (reg_i != last_i || reg_d != last_d)
+      fail($sformatf("i %0d d %0d after the loss of lock, last-good %0d and %0d", reg_i, reg_d, last_i, last_d));
+    if (reg_y != last_i)
+      fail($sformatf("y %0d at holdover entry, last-good i %0d (with the last P it would be %0d)", reg_y, last_i,
+                     y_stale));
+
+    // holdover runs on from the last-good i by the last-good drift alone
+    residue = model.residue;
+    expected_y = last_i;
+    hold_patterns = 0;
+    repeat (12) begin
+      next_pattern();
+      sum = residue + (last_d & 64'hFFFF);
+      residue = sum & 64'hFFFF;
+      expected_y = sat33(expected_y + (last_d >>> 16) + (sum >>> 16));
+      hold_patterns++;
+      if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("holdover left without a command");
+      if (reg_y != expected_y || reg_i != expected_y)
+        fail($sformatf("holdover pattern %0d: y %0d i %0d, last-good i plus drift %0d", hold_patterns, reg_y, reg_i,
+                       expected_y));
+      if (reg_d != last_d) fail($sformatf("holdover pattern %0d: d %0d, last-good %0d", hold_patterns, reg_d, last_d));
+    end
+  endtask
+
   task automatic test_servo_sat_i();
     int limit_hits;
     n_det = 4;
@@ -1762,13 +1920,16 @@ module tb_loop;
   task automatic test_holdover_pps();
     n_det = 4;
     default_loop();
+    model.auto_hold = 1'b1;
     model.kp_mantissa = 64'h3F_FFFF;
     model.kp_shift = 18;
     model.ki_mantissa = 64'hFF_FFFF;
     model.ki_shift = 18;
     model.kd_mantissa = 0;
-    model.lock_thr = 0;
-    model.unlock_thr = 64'hFFFF_FFFF;
+    model.lock_thr = 100;
+    model.unlock_thr = 1_700_000;
+    model.lock_cnt = 2;
+    model.unlock_cnt = 2;
     forced_plant(100000.0, 131072.0, 0.0);
 
     // a 30011-tick second, started before the first word loads
@@ -1782,20 +1943,41 @@ module tb_loop;
     configure();
     start_run();
 
-    // drive y near its limit, so that the fine code moves
-    repeat (30) next_pattern();
-    command(CmdHold);
+    // an error of 1.6e6 integrates y up to its limit
+    for (int n = 0; n < 60 && reg_y != YMax; n++) next_pattern();
+    if (reg_y != YMax) fail("y did not reach its upper limit");
+    pps_apart_edge(TodEarly, "before the entry");
+    pps_apart_edge(TodLate, "before the entry");
+
+    // lock on a small error, then lose the lock on a large negative one
+    // the first failing update loads y + P for one pattern and the loss
+    // restores the last-good y, so the increment steps by about -3.1e7 and back
     next_pattern();
-    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("HOLD did not enter holdover");
-    repeat (12) next_pattern();
+    plant.forced_error = 5.0;
+    acquire_lock(10);
+    plant.forced_error = -120000.0;
+    for (int n = 0; n < 4 && reg_status[5:3] != 3'(MODE_HOLDOVER); n++) next_pattern();
+    if (reg_status[5:3] != 3'(MODE_HOLDOVER)) fail("loss of lock with AUTO_HOLD did not enter holdover");
+    if (!reg_irq[IrqUnlock] || !reg_irq[IrqHoldover]) fail("UNLOCK and HOLDOVER not both raised");
+    if (reg_y != YMax) fail($sformatf("y %0d in holdover, the last-good value is %0d", reg_y, YMax));
+    pps_apart_edge(TodEarly, "in holdover");
+    pps_apart_edge(TodLate, "in holdover");
+
+    // the first update after GO steps y by about -1.3e8, and y then runs
+    // down to its lower limit
+    next_pattern();
     command(CmdGo);
     plant.forced_error = -100000.0;
     next_pattern();
     if (reg_status[5:3] != 3'(MODE_ACQUIRE)) fail("GO did not leave holdover");
-    repeat (12) next_pattern();
-    $display("METRIC holdover_pps_count=%0d fine_code_changes=%0d", pps_count, pps_fine_changes);
-    if (pps_count < 10) fail($sformatf("only %0d 1PPS pulses seen", pps_count));
-    if (pps_fine_changes == 0) fail("the fine code never moved, so the check proves nothing");
+    for (int n = 0; n < 120 && reg_y != YMin; n++) next_pattern();
+    if (reg_y != YMin) fail("y did not reach its lower limit");
+    pps_apart_edge(TodEarly, "after the exit");
+    pps_apart_edge(TodLate, "after the exit");
+
+    $display("METRIC holdover_pps_count=%0d early_apart=%0d late_apart=%0d", pps_count, pps_apart[TodEarly],
+             pps_apart[TodLate]);
+    if (pps_count < 20) fail($sformatf("only %0d 1PPS pulses seen", pps_count));
   endtask
 
   task automatic test_sweep_cmd();
@@ -1977,6 +2159,10 @@ module tb_loop;
         cycle_budget = 400_000;
         test_unlock_hold();
       end
+      "unlock_hold_closed": begin
+        cycle_budget = 1_200_000;
+        test_unlock_hold_closed();
+      end
       "servo_sat_i": begin
         cycle_budget = 2_400_000;
         test_servo_sat_i();
@@ -2002,7 +2188,7 @@ module tb_loop;
         test_word_sat();
       end
       "holdover_pps": begin
-        cycle_budget = 600_000;
+        cycle_budget = 2_400_000;
         test_holdover_pps();
       end
       "sweep_cmd": begin
