@@ -2094,7 +2094,12 @@ module tb_loop;
     u_adc.out_delay_ns = 1.5;
 
     apb.idle();
+
+    // a falling reset edge just after time 0 resets a random start state as power-up
+    // would, and the monitors stay off because the reset is low at the clock's first edge
     rst_n = 1'b0;
+    #1 rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
