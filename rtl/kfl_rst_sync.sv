@@ -7,7 +7,10 @@ module kfl_rst_sync (
     output logic rst_no
 );
 
+  // verilator lint_off SYNCASYNCNET
+  // the last stage drives asynchronous resets and the assertions of the domain sample it
   logic [1:0] stage_q;
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
