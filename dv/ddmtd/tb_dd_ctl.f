@@ -1,0 +1,5 @@
+--timescale 1ps/1ps
+-F ../../rtl/kfl_dd.f
+../tb/kfl_apb_if.sv
+kfl_dd_reg_model_pkg.sv
+tb_dd_ctl.sv
