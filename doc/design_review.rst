@@ -189,3 +189,65 @@ with a change to the design or its models and is covered by the test named.
      - Loss of lock takes effect at the end of the pattern, after its DRIFT,
        and the restore discards it.
      - ``sweep_step``, ``sweep_conv_lost``
+
+DDMTD block
+-----------
+
+The plan of the DDMTD block was reviewed in the same way before its RTL was
+written. Each finding below was fixed in the plan before the units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - With the helper 35 ppm high at N = 2^14 the beat period exceeded the
+       loss-of-signal limit, so every REF stamp followed LOS and HELPER never
+       pulled in. At N = 2^16 a 16-bit period difference had the wrong sign,
+       and near +2/N the beat reversed and FREQ handed over to a PHASE loop of
+       the wrong sign.
+     - high
+     - 20-bit tag counter and period differences, LOS after LOS_BEATS·N
+       helper cycles (4N by default), a stated capture range of 1/(4N), and a
+       search that steps i by SEARCH towards the shorter beat period once per
+       LOS time while a loop in FREQ has no stamps.
+     - ``dd_pull_in_*`` (both edges of the capture range at N = 2^10, 2^14
+       and 2^16, and from outside it on the side where the beat period grows)
+   * - D2
+     - A reset of the helper domain alone put NEXP, GLITCH and the channel
+       enables back to their reset values while the system side still showed
+       tagging enabled and refused rewrites.
+     - high
+     - The settings bundle is sent again whenever the synchronized "helper
+       domain ready" level rises while tagging is enabled, and the helper
+       domain does not tag until a bundle has arrived.
+     - ``dd_helper_reset``, ``dd_ctl_helper_reset``,
+       ``dd_ctl_helper_reset_stamp``, ``dd_ctl_bundle_collisions``
+   * - D3
+     - REF lost soon after lock with a slow average stepped the holdover DAC
+       word by thousands of LSB, and the last P term made the step larger.
+     - medium
+     - The average is set to i when lock is declared, and on entry to HOLD
+       the word moves towards the hold target by one LSB every HOLD_STEP
+       ticks.
+     - ``dd_ref_loss``
+   * - D4
+     - A reset of the system domain alone took a stale stamp at reset exit
+       and kicked the helper integrator full scale. One lost beat while
+       locked raised LOS about half the time.
+     - medium
+     - A gap flag travels with each stamp and such a stamp is used only as a
+       previous stamp. LOS is declared after 4N cycles by default.
+     - ``dd_system_reset``, ``dd_drop_beat``
+   * - D5
+     - A stopped helper clock left MAIN locked with no updates, no LOS and no
+       interrupt, because every loss indication runs on the helper clock.
+     - medium
+     - A system-domain watchdog on REF and FB stamps (WD_TICKS) acts as a
+       helper-domain reset on expiry, with HELPER_LOST and the LOS interrupt.
+     - ``dd_helper_stop``
