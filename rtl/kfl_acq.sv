@@ -513,6 +513,78 @@ module kfl_acq
     end
   end
 
+  // conversion ages, serial clock falls and window ends by kind
+  localparam int unsigned ReadoutW = IntervalW + 4;
+
+  logic [IntervalW:0] await_ticks_q;
+  logic [ReadoutW-1:0] read_ticks_q;
+  logic [ReadoutW-1:0] readout_limit;
+  logic [BitW:0] read_falls_q;
+  logic sck_prev_q;
+  logic [CountW:0] las_ends_q;
+  logic [CountW:0] las_missed_q;
+  logic [CountW:0] det_ends_q;
+  logic [CountW:0] det_missed_q;
+  logic readout_end;
+  logic [IntervalW:0] since_fire_q;
+
+  assign readout_end = capture && rd_last;
+  assign readout_limit = ReadoutW'(2 * CodeW) * ReadoutW'(cfg_i.sck_half) +
+      ReadoutW'(cfg_i.capture_delay) + ReadoutW'(4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      await_ticks_q <= '0;
+      read_ticks_q  <= '0;
+      read_falls_q  <= '0;
+      sck_prev_q    <= 1'b0;
+      since_fire_q  <= '1;
+    end else begin
+      sck_prev_q <= sck_q;
+      if (fire) begin
+        since_fire_q <= (IntervalW + 1)'(1);
+      end else if (since_fire_q != '1) begin
+        since_fire_q <= since_fire_q + (IntervalW + 1)'(1);
+      end
+      if (fire) begin
+        await_ticks_q <= '0;
+      end else if (pend_q) begin
+        await_ticks_q <= await_ticks_q + (IntervalW + 1)'(1);
+      end
+      if (eoc) begin
+        read_ticks_q <= '0;
+        read_falls_q <= '0;
+      end else if (rd_q) begin
+        read_ticks_q <= read_ticks_q + ReadoutW'(1);
+        read_falls_q <= read_falls_q + (BitW + 1)'(sck_prev_q && !sck_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      las_ends_q   <= '0;
+      las_missed_q <= '0;
+      det_ends_q   <= '0;
+      det_missed_q <= '0;
+    end else begin
+      if (close_q && close_las_q) begin
+        las_ends_q   <= '0;
+        las_missed_q <= '0;
+      end else if (done_q && done_tag_q.kind == KindLas) begin
+        las_ends_q   <= las_ends_q + (CountW + 1)'(1);
+        las_missed_q <= las_missed_q + (CountW + 1)'(done_missing_q);
+      end
+      if (close_q && !close_las_q) begin
+        det_ends_q   <= '0;
+        det_missed_q <= '0;
+      end else if (done_q && done_tag_q.kind == KindDet) begin
+        det_ends_q   <= det_ends_q + (CountW + 1)'(1);
+        det_missed_q <= det_missed_q + (CountW + 1)'(done_missing_q);
+      end
+    end
+  end
+
   always_comb begin
     case (pend_tag_q.kind)
       KindDark: phase_ok = evt_i.phase == PH_GUARD;
@@ -564,6 +636,52 @@ module kfl_acq
   record_sample_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_q && !discard_q |-> win_samples_q == (CountW + 1)'(close_las_q ? cfg_i.n_las : cfg_i.n_det));
+
+  // the formal proof assumes this spacing, which the commit rules give
+  cnv_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> since_fire_q >= (IntervalW + 1)'(cfg_i.conv_interval));
+
+  // every conversion start ends in one result or one missing conversion
+  eoc_while_awaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eoc |-> pend_q && !rd_q);
+
+  missing_while_awaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) missing |-> pend_q);
+
+  await_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_q |-> await_ticks_q <= (IntervalW + 1)'(cfg_i.conv_timeout));
+
+  readout_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_q |-> read_ticks_q <= readout_limit);
+
+  readout_pulses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    readout_end |-> read_falls_q == (BitW + 1)'(CodeW));
+
+  cnv_low_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> !adc_cnv_o);
+
+  cnv_rise_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(adc_cnv_o) == $past(fire));
+
+  fault_marks_missing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_o == $past(missing));
+
+  // sample count of every closed window, by kind
+  record_sample_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_q |-> (close_las_q ? las_ends_q : det_ends_q) ==
+        (CountW + 1)'(close_las_q ? cfg_i.n_las : cfg_i.n_det));
+
+  record_missing_discards :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_q && (close_las_q ? las_missed_q : det_missed_q) != '0 |-> discard_q);
+
+  window_empty_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!evt_i.pump_start || las_ends_q == '0) && (!evt_i.detect_start || det_ends_q == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -659,6 +659,15 @@ module kfl_alu
 
   grant_routine_known :
   assert property (@(posedge clk_i) disable iff (reset_active) grant |-> !$isunknown(granted_req));
+
+  // the formal proof assumes that every requester sends a defined routine
+  grant_routine_defined :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      grant |-> granted_req.routine <= R_CHECK);
+
+  grant_when_idle :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      (state_q == StIdle && req_valid_i != '0) |-> req_ready_o != '0);
 `endif
 
 endmodule

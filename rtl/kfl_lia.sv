@@ -725,6 +725,8 @@ module kfl_lia
     accept && !rec_i.las && (rec_i.step == 2'd3) |-> pattern_owed_q == 2'd0);
   PatternOnlyWhenOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pattern_fire |-> pattern_owed_q == 2'd1);
+  PatternNotOwedWhenReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ready_o |-> pattern_owed_q == 2'd0);
 
   // the dac word changes only with its strobe
   DacStrobe :
