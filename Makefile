@@ -74,9 +74,13 @@ synth:
 	  $(SYNTH_CMD) > $(SYN_DIR)/synth.log 2>&1 || (tail -30 $(SYN_DIR)/synth.log; exit 1)
 	python3 syn/report.py $(SYN_DIR) --area-target $($(BLOCK)_AREA)
 
-# line, branch and cover-point coverage of the first block
+# line, branch and cover-point coverage of each block in its own folder; every
+# block is measured before the target fails, so one block's failure does not
+# hide the other's figures
 coverage: loop-tf
-	python3 dv/coverage.py --block kfl --jobs $(JOBS) --out $(BUILD)/cov
+	status=0; for block in $(BLOCKS); do \
+	  python3 dv/coverage.py --block $$block --jobs $(JOBS) --out $(BUILD)/cov/$$block || status=1; \
+	done; exit $$status
 
 # units whose share of the mutation table runs, added as each unit's own tests pass
 MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg
@@ -84,15 +88,24 @@ MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg
 mutants:
 	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants
 
-FORMAL_JOBS = $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_JOBS  = $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_TASKS = $(foreach job,$(FORMAL_JOBS),$(job)-prove $(job)-reach)
 
+# every task of every proof, run side by side
 formal:
 	@test -n "$(FORMAL_JOBS)" || (echo "no proofs found in formal/"; exit 1)
 	mkdir -p $(BUILD)/formal
-	set -e; for job in $(FORMAL_JOBS); do \
-	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby prove); \
-	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$$job-reach $$job.sby reach); \
-	done
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%-prove:
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby prove > /dev/null \
+	  || (tail -20 $(abspath $(BUILD))/formal/$*/logfile.txt; exit 1)
+	@echo "proof $*: pass"
+
+formal-%-reach:
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/$*-reach $*.sby reach > /dev/null \
+	  || (tail -20 $(abspath $(BUILD))/formal/$*-reach/logfile.txt; exit 1)
+	@echo "reach $*: pass"
 
 clean:
 	rm -rf $(BUILD)
