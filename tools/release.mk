@@ -12,7 +12,8 @@ equiv_ref       = $(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS)) -F 
 # for the second reset synchronizer stage and gives no answer. The tool flow
 # notes in this folder have the details.
 EQUIV_JOB_TMPL  = tools/equiv_job.tmpl
-EQUIV_JOB_LIBS  = $(subst $(space),$(comma) ,$(strip $(patsubst %,'%',$(SLOW_LIBS))))
+equiv_list      = $(subst $(space),$(comma) ,$(strip $(patsubst %,'%',$(1))))
+EQUIV_JOB_LIBS  = $(call equiv_list,$(SLOW_LIBS))
 EQUIV_RUN       = $(EQUIV) --config
 
 # the checker writes this line last, and only exit 0 passes
