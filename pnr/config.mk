@@ -1,17 +1,5 @@
+include $(PROJECT_ROOT)/pnr/common.mk
+
 export DESIGN_NAME     = kfl_top
 export DESIGN_NICKNAME = kfl_top
-export PLATFORM        = asap7
-
-export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 export SDC_FILE        = $(PROJECT_ROOT)/syn/kfl.sdc
-
-export CORNER          = WC
-export CORNERS         = WC BC
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
-export HOLD_SLACK_MARGIN = 20

@@ -24,6 +24,64 @@ foreach corner $::env(CORNERS) {
   lappend lines "setup_tns $corner [total_negative_slack -max -corner $corner]"
   lappend lines "hold_tns $corner [total_negative_slack -min -corner $corner]"
 }
+
+# worst slack of each path group, one per clock and one per kind of exception
+foreach corner $::env(CORNERS) {
+  foreach group [sta::path_group_names] {
+    if {$group eq "unconstrained"} {
+      continue
+    }
+    foreach {check delay} {setup max hold min} {
+      set paths [find_timing_paths -path_group [list $group] -path_delay $delay \
+        -corner $corner -sort_by_slack -group_path_count 1]
+      set slack none
+      if {[llength $paths] > 0} {
+        set slack [get_property [lindex $paths 0] slack]
+      }
+      lappend lines "group_slack [string map {{ } _} $group] $corner $check $slack"
+    }
+  }
+}
+
+# Inputs whose delays must match, each to the one register that samples it.
+# The delay runs from the pin to the register's D pin, and the clock arrival
+# at the same register is given beside it, because the two together set the
+# sampling instant.
+if {[info exists ::env(MATCHED_INPUTS)] && $::env(MATCHED_INPUTS) ne ""} {
+  foreach port [get_ports $::env(MATCHED_INPUTS)] {
+    set name [get_full_name $port]
+    set endpoints [get_fanout -from $port -endpoints_only -flat]
+    foreach endpoint $endpoints {
+      lappend lines "matched_endpoint $name [get_full_name $endpoint]"
+    }
+    if {[llength $endpoints] != 1} {
+      continue
+    }
+    set register [get_cells -of_objects $endpoints]
+    foreach corner $::env(CORNERS) {
+      set delays {}
+      foreach edge {rise fall} {
+        set path [find_timing_paths -${edge}_from $port -to $endpoints -path_delay max \
+          -corner $corner]
+        if {[llength $path] != 1} {
+          lappend delays none
+          continue
+        }
+        set points [get_property $path points]
+        lappend delays [expr {[get_property [lindex $points end] arrival]
+          - [get_property [lindex $points 0] arrival]}]
+      }
+      set path [find_timing_paths -from $register -path_delay max -corner $corner \
+        -group_path_count 1]
+      set clock none
+      if {[llength $path] == 1} {
+        set clock [get_property [lindex [get_property $path points] 0] arrival]
+      }
+      lappend lines "matched_delay $name $corner [join $delays] $clock"
+    }
+  }
+}
+
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \
   -multiple_clock -no_clock -loops > $::env(REPORTS_DIR)/final_check_setup.rpt
 

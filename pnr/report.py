@@ -1,17 +1,17 @@
 #!/usr/bin/env python3
 """Checks the reports of the routed block for a release."""
 
+import argparse
 import json
 import pathlib
 import re
 import sys
 
-DESIGN = "kfl_top"
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 
 # the first flop of a synchronizer takes an asynchronous input under a false path
-UNTIMED_ENDPOINT = re.compile(r"^(\S+\.)?u_\w*sync\.meta_q\S*/D$")
+UNTIMED_ENDPOINT = re.compile(r"^(\S+\.)?u_\w*sync\w*\.meta_q\S*/D$")
 
 # the two slack readings of the same layout must agree to this many picoseconds
 SLACK_AGREEMENT_PS = 0.5
@@ -45,11 +45,23 @@ def metric(report, metrics, key, source):
     return metrics[key]
 
 
+def number(report, path, word):
+    if word == "none":
+        return None
+    try:
+        return float(word)
+    except ValueError:
+        report.stop(f"{path}: {word} is not a number")
+
+
 def read_final_checks(report, path):
     if not path.exists():
         report.stop(f"{path} is missing, so the final checks did not run to the end")
     values = {}
     unrouted = []
+    groups = {}
+    endpoints = {}
+    matched = {}
     lines = path.read_text().splitlines()
     if not lines or lines[-1] != "complete":
         report.stop(f"{path} does not end with its closing line")
@@ -59,11 +71,17 @@ def read_final_checks(report, path):
             values[(words[0], words[1])] = float(words[2])
         elif len(words) == 2 and words[0] == "unrouted_net":
             unrouted.append(words[1])
+        elif len(words) == 5 and words[0] == "group_slack" and words[3] in ("setup", "hold"):
+            groups[(words[1], words[2], words[3])] = number(report, path, words[4])
+        elif len(words) == 3 and words[0] == "matched_endpoint":
+            endpoints.setdefault(words[1], []).append(words[2])
+        elif len(words) == 6 and words[0] == "matched_delay":
+            matched[(words[1], words[2])] = [number(report, path, w) for w in words[3:]]
         elif len(words) == 2 and re.fullmatch(r"-?\d+", words[1]):
             values[words[0]] = int(words[1])
         else:
             report.stop(f"{path}: line not understood: {line}")
-    return values, unrouted
+    return values, unrouted, groups, endpoints, matched
 
 
 def count_drc(report, path):
@@ -96,14 +114,14 @@ def read_check_setup(report, path):
     return untimed
 
 
-def expand_ports(report, netlist):
+def expand_ports(report, netlist, design):
     if not netlist.exists():
         report.stop(f"{netlist} is missing")
     text = netlist.read_text()
-    header = re.search(r"^module\s+" + DESIGN + r"\b.*?;(.*?)^\s*(wire|[A-Za-z_]\w*\s+\S+\s*\()",
+    header = re.search(r"^module\s+" + design + r"\b.*?;(.*?)^\s*(wire|[A-Za-z_]\w*\s+\S+\s*\()",
                        text, re.S | re.M)
     if not header:
-        report.stop(f"{netlist}: no port declarations of {DESIGN} found")
+        report.stop(f"{netlist}: no port declarations of {design} found")
     ports = {"input": [], "output": []}
     for direction, msb, lsb, names in re.findall(
             r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);", header.group(1), re.M):
@@ -114,7 +132,7 @@ def expand_ports(report, netlist):
             else:
                 ports[direction].append(name)
     if not ports["input"] or not ports["output"]:
-        report.stop(f"{netlist}: port list of {DESIGN} incomplete")
+        report.stop(f"{netlist}: port list of {design} incomplete")
     return ports
 
 
@@ -122,11 +140,12 @@ def read_port_delays(report, sdc):
     if not sdc.exists():
         report.stop(f"{sdc} is missing")
     delays = {"input": {}, "output": {}}
-    clocks = set()
+    clocks = {}
     for line in sdc.read_text().splitlines():
-        match = re.match(r"^create_clock\b.*" + PORTS, line)
+        match = re.match(r"^create_clock\b.*-name\s+(\S+).*" + PORTS, line)
         if match:
-            clocks.update((match.group(1) or match.group(2)).split())
+            for port in (match.group(2) or match.group(3)).split():
+                clocks[port] = match.group(1)
         match = re.match(r"^set_(input|output)_delay\b(.*)" + PORTS + r"\s*$", line)
         if not match:
             continue
@@ -143,15 +162,81 @@ def port_has(delays, port, kind):
     return kind in delays.get(port, set()) or kind in delays.get(bus, set())
 
 
+def bus_bits(ports, bus):
+    return [p for p in ports if p == bus or re.fullmatch(re.escape(bus) + r"\[\d+\]", p)]
+
+
+def matched_section(report, opts, ports, endpoints, matched):
+    bits = bus_bits(ports["input"], opts.matched)
+    if not bits:
+        report.stop(f"no input {opts.matched} to match")
+    unexpected = sorted(set(endpoints) - set(bits)) + sorted({k[0] for k in matched} - set(bits))
+    if unexpected:
+        report.stop(f"matched delays given for other ports: {', '.join(unexpected)}")
+    for bit in bits:
+        index = bit[len(opts.matched):].strip("[]") or "0"
+        pattern = re.escape(opts.matched_endpoint.format(bit=index)) + r"\S*/D"
+        found = endpoints.get(bit)
+        if not found:
+            report.stop(f"final checks give no endpoint of {bit}")
+        passed = len(found) == 1 and re.fullmatch(pattern, found[0]) is not None
+        report.row(f"{bit} samples at", found[0] if len(found) == 1 else f"{len(found)} pins",
+                   opts.matched_endpoint.format(bit=index) + "/D only", passed)
+        for extra in found[1:]:
+            print(f"  also reaches: {extra}")
+    for corner in CORNERS:
+        rows = {}
+        for bit in bits:
+            if (bit, corner) not in matched:
+                report.stop(f"final checks give no matched delay of {bit} at {corner}")
+            rise, fall, clock = matched[(bit, corner)]
+            if rise is None or fall is None:
+                report.row(f"{bit} pin to sampling D {corner}", "no path", "a timed path", False)
+                continue
+            rows[bit] = (rise, fall, clock)
+            clock_text = "none" if clock is None else f"{clock:.1f}"
+            report.row(f"{bit} pin to sampling D {corner}", f"rise {rise:.1f} / fall {fall:.1f} ps",
+                       f"(clock at the register {clock_text} ps)", True)
+        if len(rows) != len(bits):
+            continue
+        spreads = [max(v[i] for v in rows.values()) - min(v[i] for v in rows.values())
+                   for i in (0, 1)]
+        report.row(f"{opts.matched} delay spread {corner}",
+                   f"rise {spreads[0]:.1f} / fall {spreads[1]:.1f} ps",
+                   f"< {opts.matched_spread:g} ps", max(spreads) < opts.matched_spread)
+        clocks = [v[2] for v in rows.values()]
+        if None in clocks:
+            report.row(f"clock skew at the sampling registers {corner}", "unknown", "", False)
+        else:
+            report.row(f"clock skew at the sampling registers {corner}",
+                       f"{max(clocks) - min(clocks):.1f} ps", "", True)
+
+
 def main():
-    work = pathlib.Path(sys.argv[1])
-    tail = pathlib.Path(PLATFORM) / DESIGN / "base"
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", help="the flow's work folder")
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--matched", help="input bus whose bits must reach their registers with "
+                        "matched delays")
+    parser.add_argument("--matched-endpoint", help="register that samples bit {bit}")
+    parser.add_argument("--matched-spread", type=float, help="ps")
+    opts = parser.parse_args()
+    if opts.matched and (opts.matched_endpoint is None or opts.matched_spread is None):
+        parser.error("--matched needs --matched-endpoint and --matched-spread")
+
+    work = pathlib.Path(opts.work)
+    tail = pathlib.Path(PLATFORM) / opts.design / "base"
     results, logs, reports = work / "results" / tail, work / "logs" / tail, work / "reports" / tail
     report = Report()
 
     final = read_json(report, logs / "6_report.json")
     route = read_json(report, logs / "5_2_route.json")
-    values, unrouted = read_final_checks(report, reports / "final_checks.txt")
+    values, unrouted, groups, endpoints, matched = read_final_checks(
+        report, reports / "final_checks.txt")
+    ports = expand_ports(report, results / "6_final.v", opts.design)
+    delays, clocks = read_port_delays(report, results / "6_final.sdc")
+    if not clocks:
+        report.stop("the final constraints define no clock")
 
     def value(key):
         if key not in values:
@@ -193,6 +278,21 @@ def main():
         report.row(f"{check} slack of the flow's report", f"{flow:.1f} ps",
                    f"equals the worst corner ({worst:.1f} ps)",
                    abs(flow - worst) <= SLACK_AGREEMENT_PS)
+
+    # worst slack of each clock, and of each exception group that has paths
+    names = sorted({g for g, _, _ in groups} | set(clocks.values()))
+    for corner in CORNERS:
+        for name in names:
+            for check in ("setup", "hold"):
+                if (name, corner, check) not in groups:
+                    report.stop(f"final checks give no {check} slack of {name} at {corner}")
+                slack = groups[(name, corner, check)]
+                label = f"{check} worst slack {corner} {name}"
+                if slack is not None:
+                    report.row(label, f"{slack:.1f} ps", ">= 0", slack >= 0)
+                elif name in clocks.values():
+                    report.row(label, "no paths", "timed paths", False)
+
     for key in ("finish__timing__drv__max_slew", "finish__timing__drv__max_cap",
                 "finish__timing__drv__max_fanout"):
         count = metric(report, final, key, "6_report.json")
@@ -207,8 +307,6 @@ def main():
                not unexpected)
     for endpoint in untimed:
         print(f"  {'unexpected' if endpoint in unexpected else 'synchronizer'}: {endpoint}")
-    ports = expand_ports(report, results / "6_final.v")
-    delays, clocks = read_port_delays(report, results / "6_final.sdc")
     missing = []
     for direction in ("input", "output"):
         for port in ports[direction]:
@@ -222,6 +320,11 @@ def main():
                f"all {timed_ports}", not missing)
     for item in missing[:20]:
         print(f"  no {item.split()[1]} delay: {item.split()[0]}")
+
+    if opts.matched:
+        matched_section(report, opts, ports, endpoints, matched)
+    elif endpoints or matched:
+        report.stop("final checks give matched delays that were not asked for")
 
     if report.misses:
         print("missed: " + ", ".join(report.misses))

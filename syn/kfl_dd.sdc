@@ -24,6 +24,11 @@ set_input_delay -max 0 -clock clk_dmtd [get_ports dd_clk_i*]
 set_input_delay -min 0 -clock clk_dmtd [get_ports dd_clk_i*]
 set_max_delay 400 -from [get_ports dd_clk_i*]
 
+# The mixers may sample at any instant, so the sampled clocks have no hold
+# requirement. A hold check against the helper clock's tree would pad each
+# path with a chain of buffers about 300 ps long at the slow corner.
+set_false_path -hold -from [get_ports dd_clk_i*]
+
 # resets are asynchronous and only reach the reset synchronizers
 set_input_delay -max 0 -clock clk [get_ports rst_ni]
 set_input_delay -min 0 -clock clk [get_ports rst_ni]

@@ -57,6 +57,8 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--cells", nargs="+", required=True)
     parser.add_argument("--tests", nargs="+", required=True)
+    parser.add_argument("--reset-check", required=True,
+                        help="testbench in this folder that starts the netlist from unknown state")
     parser.add_argument("--out", required=True)
     parser.add_argument("--timeout", type=int, default=600)
     opts = parser.parse_args()
@@ -76,7 +78,10 @@ def main():
     for name in opts.tests:
         words = find_test(name)
         tests.append(netlist_run(name, words[1], words[2], words[3], words[4:]))
-    tests.append({"name": "reset_from_x", "top": "tb_reset", "filelist": GLS / "tb_reset.f",
+    reset_list = GLS / f"{opts.reset_check}.f"
+    if not reset_list.exists():
+        sys.exit(f"gls: no file list {reset_list.relative_to(ROOT)} for the reset check")
+    tests.append({"name": "reset_from_x", "top": opts.reset_check, "filelist": reset_list,
                   "seed": "1", "args": []})
 
     failed = []
