@@ -408,9 +408,11 @@ Watchdog and counters
 ~~~~~~~~~~~~~~~~~~~~~
 
 Two 24-bit counters count ticks since the last accepted stamp of REF and of
-FB. A counter is held at 0 while its channel is not watched (disabled, helper
-domain not ready, LOS reported or HELPER_LOST set). HELPER_LOST is set in the
-tick after either counter reaches WD_TICKS, which makes every channel lost,
+FB. A counter is held at 0 while its channel is not watched (WD_TICKS 0,
+channel disabled, helper domain not ready, LOS reported or HELPER_LOST set).
+Holding the counts while WD_TICKS is 0 keeps a 24-bit count from wrapping
+while the watchdog is off. HELPER_LOST is set in the tick after either
+counter reaches or exceeds WD_TICKS, which makes every channel lost,
 and it is cleared by the next REF or FB stamp. The LOS event is registered from
 the rise of the lost level of a channel that was enabled in both ticks, or of
 HELPER_LOST.

@@ -469,18 +469,21 @@ the LOS bit of a channel that stays enabled rises, and when ``HELPER_LOST``
 is set.
 
 The watchdog counts ticks since the last stamp of REF and, separately, since
-the last stamp of FB. A channel is watched while it is enabled, TAG_EN is 1,
-``HELPER_READY`` is 1, the helper domain reports no LOS for it and
-``HELPER_LOST`` is 0. Otherwise its count is held at 0. A stamp of the
-channel restarts the count, which is 0 in the tick after the tick in which
-the stamp arrives from its crossing and rises by one per tick. In the tick
-after a count reaches ``WD_TICKS`` (not 0) ``HELPER_LOST`` is set, so that
-STATUS.HELPER_LOST reads 1 from ``WD_TICKS`` + 2 ticks after the arrival of
-the last stamp, and the block acts as if the helper domain were in reset. ``HELPER_LOST`` is cleared by the next
-stamp of REF or FB, while no channel is enabled (TAG_EN or CH_EN 0), and
-while ``HELPER_READY`` is 0. ``WD_TICKS`` must exceed the LOS time plus one
-beat period in ticks, or the watchdog can fire on a channel that is only
-losing its signal.
+the last stamp of FB. A channel is watched while ``WD_TICKS`` is not 0, it is
+enabled, TAG_EN is 1, ``HELPER_READY`` is 1, the helper domain reports no LOS
+for it and ``HELPER_LOST`` is 0. Otherwise its count is held at 0, so a
+watchdog that is switched on counts from the write, not from an earlier
+stamp. A stamp of the channel restarts the count, which is 0 in the tick
+after the tick in which the stamp arrives from its crossing and rises by one
+per tick. In the tick after a count reaches or exceeds ``WD_TICKS``,
+``HELPER_LOST`` is set and the block acts as if the helper domain were in
+reset. STATUS.HELPER_LOST therefore reads 1 from ``WD_TICKS`` + 2 ticks after
+the arrival of the last stamp. A write that lowers ``WD_TICKS`` to a running
+count or below it sets HELPER_LOST, which reads 1 from the second tick after
+the access phase. ``HELPER_LOST`` is cleared by the next stamp of REF or FB,
+while no channel is enabled (TAG_EN or CH_EN 0), and while ``HELPER_READY``
+is 0. ``WD_TICKS`` must exceed the LOS time plus one beat period in ticks, or
+the watchdog can fire on a channel that is only losing its signal.
 
 Phase read-back
 ~~~~~~~~~~~~~~~

@@ -434,6 +434,8 @@ module kfl_dd_pd
   assign aux_done_o = aux_done_q;
 
   // watchdog on REF and FB
+  // The counts are held at 0 while the watchdog is off, so that one enabled later starts from 0
+  // rather than from a count that may have wrapped.
   localparam int unsigned NumWatch = 2;
 
   logic [NumWatch-1:0][WdW-1:0] wd_count_q;
@@ -443,8 +445,9 @@ module kfl_dd_pd
 
   always_comb begin
     for (int unsigned ch = 0; ch < NumWatch; ch++) begin
-      watch[ch]  = ch_en[ch] && helper_ready_i && !los_i[ch] && !helper_lost_q;
-      expire[ch] = watch[ch] && cfg_i.wd_ticks != '0 && wd_count_q[ch] >= cfg_i.wd_ticks;
+      watch[ch] = ch_en[ch] && helper_ready_i && !los_i[ch] && !helper_lost_q
+          && cfg_i.wd_ticks != '0;
+      expire[ch] = watch[ch] && wd_count_q[ch] >= cfg_i.wd_ticks;
     end
   end
 

@@ -462,7 +462,8 @@ module kfl_dd_reg
     status_word[20] = pd_stat_i.helper_ready;
     status_word[21] = pd_stat_i.helper_lost;
     status_word[22] = srv_stat_i.slewing;
-    status_word[23] = hset_pending_q || hset_valid_q;
+    // an accepted bundle waits inside the crossing while the helper domain is in reset or stopped
+    status_word[23] = hset_pending_q || hset_valid_q || !hset_ready_i;
   end
 
   logic [DataW-1:0] state_data;
@@ -593,6 +594,41 @@ module kfl_dd_reg
     slot_q[SlTagCfg][8+:NExpW] >= NExpW'(CFG.NExpMin)
     && slot_q[SlTagCfg][8+:NExpW] <= NExpW'(CFG.NExpMax)
     && slot_q[SlAuxCfg][AuxExpW-1:0] <= AuxExpW'(CFG.AuxExpMax));
+
+  // settings owed to the helper domain
+  // A bundle is owed from reset, from each change of TAG_EN and from each rise of
+  // HELPER_READY while TAG_EN is 1, until a bundle loaded after that event is taken.
+  logic sva_owed_q;
+  logic sva_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_owed_q  <= 1'b1;
+      sva_fresh_q <= 1'b0;
+    end else if (tag_en_change || helper_up) begin
+      sva_owed_q  <= 1'b1;
+      sva_fresh_q <= 1'b0;
+    end else begin
+      if (hset_pending_q && !hset_valid_q) sva_fresh_q <= 1'b1;
+      if (hset_valid_q && hset_ready_i && sva_fresh_q) sva_owed_q <= 1'b0;
+    end
+  end
+
+  a_hset_owed_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sva_owed_q |-> hset_pending_q || hset_valid_q);
+
+  // the synchronized reset rises at a clock edge, so the antecedent samples it too
+  a_hset_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && hset_pending_q && !hset_valid_q |=> hset_valid_o);
+
+  a_hset_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hset_valid_o && hset_ready_i && sva_fresh_q |-> hset_o.run == tag_en
+    && (!tag_en || (hset_o.ch_en == slot_q[SlTagCfg][MaxCh-1:0]
+    && hset_o.nexp == slot_q[SlTagCfg][8+:NExpW] && hset_o.glitch == slot_q[SlTagCfg][16+:GlitchW]
+    && hset_o.los_beats == slot_q[SlTagCfg][24+:LosBeatsW])));
   // verilog_format: on
 `endif
 

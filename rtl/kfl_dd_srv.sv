@@ -135,11 +135,16 @@ module kfl_dd_srv
     logic start_search;
     logic search_rise;
     logic ramp_tick;
+    logic hold_settled;
     logic [HoldStepW-1:0] timer_next;
 
     assign lcfg = loop_cfg[l];
     assign idle = job_q[l] == JobIdle;
     assign phase_allowed = (l == LoopHelper) || helper_ok;
+
+    // A ramped HOLD is left only once the word shows the target, which is dac(avg), so the
+    // restart from i = avg does not step the word by the rest of the ramp.
+    assign hold_settled = target_valid_q[l] && word_q[l] == target_q[l];
 
     // mode changes, taken only between updates
     always_comb begin
@@ -164,7 +169,7 @@ module kfl_dd_srv
             end
           end
           LOOP_HOLD: begin
-            if (!lcfg.hold && !loss_i.ref_lost) begin
+            if (!lcfg.hold && !loss_i.ref_lost && hold_settled) begin
               mode_next[l] = LOOP_FREQ;
             end
           end
@@ -571,6 +576,17 @@ module kfl_dd_srv
     assign word_now = word_q[l];
     assign mode_now = mode_q[l];
 
+    // update boundaries and the allowed HOLD entries
+    logic idle_now;
+    logic update_done;
+    logic hold_allowed;
+
+    assign idle_now = job_q[l] == JobIdle;
+    assign update_done = done[l] && op_q[l] != MOP_HOLD;
+    assign hold_allowed = idle_now && loop_cfg[l].enable && ((loop_cfg[l].hold
+        && mode_q[l] inside {LOOP_FREQ, LOOP_PHASE}) || (mode_q[l] == LOOP_PHASE
+        && loss_i.ref_lost && (l == LoopHelper || (locked_q[l] && cfg_i.hold_en))));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         since_load_q[l] <= '0;
@@ -632,6 +648,36 @@ module kfl_dd_srv
     queue_one_deep :
     assert property (@(posedge clk_i) disable iff (reset_active)
         slot_valid_q[l] |-> !upd_ready[l]);
+
+    // only FREQ and PHASE swap at a response, every other change comes between updates
+    change_at_response :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        done[l] |=> $stable(mode_now) || ($past(mode_now) == LOOP_FREQ && mode_now == LOOP_PHASE)
+        || ($past(mode_now) == LOOP_PHASE && mode_now == LOOP_FREQ));
+
+    load_at_boundary :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        load_q[l] |-> $past(idle_now) || $past(update_done));
+
+    word_with_load :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        $changed(word_now) |-> load_q[l]);
+
+    load_after_update :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        update_done |=> load_q[l] && word_now == $past(mac_rsp_i.dac));
+
+    hold_entry :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        mode_now == LOOP_HOLD && $past(mode_now) != LOOP_HOLD |-> $past(hold_allowed));
+
+    hold_request_after_ramp_entry :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        mac_req_valid_o[l] && op_now == MOP_HOLD |-> mode_now == LOOP_HOLD && ramp_q[l]);
+
+    hold_left_at_target :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+        mode_now == LOOP_FREQ && $past(mode_now) == LOOP_HOLD |-> $past(g_loop[l].hold_settled));
   end
 
   kfl_dd_mode_e main_mode;

@@ -236,7 +236,7 @@
 #define KFL_DD_LOOP_FREQ_CNT_SHIFT 24u
 #define KFL_DD_LOOP_FREQ_CNT_MASK  0xFF000000u
 
-/* signed, DAC LSB per LOS time */
+/* signed, DAC LSB per LOS time, reads back as 16 bits with the upper half 0 */
 #define KFL_DD_LOOP_SEARCH_OFFSET 0x20u
 #define KFL_DD_LOOP_SEARCH_ACCESS KFL_DD_ACCESS_RW
 #define KFL_DD_LOOP_SEARCH_RESET  0x00000000u
