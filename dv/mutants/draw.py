@@ -45,7 +45,7 @@ KEYWORDS = {"assign", "always", "always_ff", "always_comb", "always_latch", "if"
             "unique", "unique0", "priority", "casez", "casex", "for", "while", "return", "begin",
             "end", "endcase", "module", "endmodule", "function", "endfunction", "default"}
 INSTANCE = re.compile(r"^[A-Za-z_]\w*\s*(?:#\s*\(|[A-Za-z_]\w*\s*\()")
-RESET_TEST = re.compile(r"^(?:end\s+else\s+)?if\s*\(\s*!\s*rst_ni\s*\)")
+RESET_TEST = re.compile(r"^(?:end\s+else\s+)?if\s*\(\s*!\s*\w*rst_\w*ni\s*\)")
 CONDITION = re.compile(r"^(?:end\s+)?(?:else\s+)?(?:if|(?:unique0?\s+|priority\s+)?case[zx]?|for|while)\b")
 LHS = re.compile(r"^(?:assign\s+)?([A-Za-z_]\w*)((?:\s*\[[^\]]*\]|\.\w+)*)\s*(<=|=)(?!=)")
 CONTROL_WORDS = {
