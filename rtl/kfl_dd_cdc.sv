@@ -139,10 +139,11 @@ module kfl_dd_cdc #(
 
   a_ack_released :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
-    !src_req_q [* 3] |=> !dst_req && !dst_ack_q);
+    (dst_rst_ni && !src_req_q) [* 3] |=> !dst_req && !dst_ack_q);
 
   a_ack_high_seen :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) dst_ack_q [* 2] |=> src_ack);
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+    (src_rst_ni && dst_ack_q) [* 2] |=> src_ack);
 
   a_ack_low_seen :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
@@ -152,9 +153,11 @@ module kfl_dd_cdc #(
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_ack |=> !src_req_q);
 
   // transfer numbers for the order check
-  // A capture takes the word after the one captured before it. Two exceptions are allowed:
-  // after a destination reset the last word may be taken again, and after a source reset
-  // cut a request the word that follows may skip a lost one.
+  // A capture takes the word after the one captured before it. After a destination reset the
+  // last word may be taken again, and the capture that follows a request cut by a source
+  // reset is not checked, because the cut word may be lost. The numbers start at 0 in
+  // simulation and, like the held word, survive a reset.
+  // verilator lint_off PROCASSINIT
   logic [1:0] sva_sent_q = '0;
   logic       sva_open_q = 1'b0;
   logic       sva_cut_q = 1'b0;
@@ -162,6 +165,7 @@ module kfl_dd_cdc #(
   logic [1:0] sva_got_q = '0;
   logic       sva_got_any_q = 1'b0;
   logic       sva_dst_reset_q = 1'b0;
+  // verilator lint_on PROCASSINIT
 
   always @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin

@@ -81,6 +81,11 @@ module kfl_dd_hctl
 
   a_set_only_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(set_valid_i) |-> $stable(set_o));
+
+  // the synchronized reset rises at a clock edge, so the antecedent samples it too
+  a_set_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && set_valid_i |=> set_o == $past(set_i) && received_q);
   // verilog_format: on
 `endif
 

@@ -241,15 +241,15 @@ module kfl_dd_tag
 
   a_stamp_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    window_close |=> CountW'(stamp_o.tag - $past(start_q))
-    <= CountW'($past(count_i) - MixDelay - $past(start_q)));
+    window_close |=> stamp_o.tag - $past(start_q) <= $past(count_i) - MixDelay - $past(start_q));
 
   // the closing run of G ones follows the stamp, and the window holds at most N/4 samples
   a_stamp_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stamp_valid_o |-> CountW'($past(count_i) - MixDelay - stamp_o.tag) >= CountW'($past(glitch))
-    - 1'b1 && CountW'($past(count_i) - MixDelay - stamp_o.tag) <= CountW'($past(window_last)));
+    stamp_valid_o |-> $past(count_i) - MixDelay - stamp_o.tag >= CountW'($past(glitch)) - 1'b1
+    && $past(count_i) - MixDelay - stamp_o.tag <= CountW'($past(window_last)));
 
+  // successive stamps at least 2G cycles apart
   logic [GlitchW:0] sva_since_stamp_q;
   logic             sva_stamp_seen_q;
 
