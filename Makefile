@@ -83,7 +83,7 @@ coverage: loop-tf
 	done; exit $$status
 
 # units whose share of the mutation table runs, added as each unit's own tests pass
-MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg
+MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg,dd_cdc,dd_hctl,dd_tag,dd_pd,dd_mac,dd_srv,dd_reg
 
 mutants:
 	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants

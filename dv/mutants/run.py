@@ -53,8 +53,10 @@ def prepare(row, out):
     work.mkdir(parents=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, work / folder)
-    if (ROOT / "build" / "loop_tf").exists():
-        shutil.copytree(ROOT / "build" / "loop_tf", work / "build" / "loop_tf")
+    # expected loop responses written by make loop-tf
+    for name in ("loop_tf", "dd_loop_tf"):
+        if (ROOT / "build" / name).exists():
+            shutil.copytree(ROOT / "build" / name, work / "build" / name)
 
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
@@ -91,10 +93,10 @@ def judge(work, row, timeout):
         return "time-out", "wall-clock limit reached"
     if BUILD_ERROR.search(text) and not RUN_ERROR.search(text):
         return "does not build", "see " + str(test_log.relative_to(ROOT))
-    if re.search(r"watchdog", text, re.I):
-        return "killed", "cycle watchdog"
     if re.search(r"^TEST FAILED", text, re.M) or RUN_ERROR.search(text):
         return "killed", "check or assertion failed"
+    if re.search(r"watchdog", text, re.I):
+        return "killed", "cycle watchdog"
     return "unclear", "the test failed with no check, assertion or watchdog message"
 
 
