@@ -1716,6 +1716,226 @@ module tb_dd;
              moved);
   endtask
 
+  // access tick of the latest APB transfer, in the numbering of tick
+  longint access_tick;
+
+  always @(negedge clk) begin
+    if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1) access_tick = tick;
+  end
+
+  // a read whose access phase falls in tick target
+  task automatic read_at(input longint target, input logic [11:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    if (tick > target - 2) begin
+      fail($sformatf("testbench: access in tick %0d planned at tick %0d", target, tick));
+      reg_read(addr, data);
+      return;
+    end
+    while (tick < target - 2) @(negedge clk);
+    reg_read(addr, data);
+    if (access_tick != target) fail($sformatf("testbench: read in tick %0d, planned %0d", access_tick, target));
+  endtask
+
+  function automatic longint dac_target(input longint avg, input int bias);
+    longint word;
+    word = longint'(bias) + (avg >>> 24);
+    if (word < 0) word = 0;
+    if (word > 65535) word = 65535;
+    return word;
+  endfunction
+
+  // REF comes back while the holdover ramp still has far to go: MAIN keeps
+  // HOLD until the word reaches the target, one LSB per HOLD_STEP ticks
+  task automatic test_ref_back_mid_ramp();
+    localparam real PhaseJump = 0.125;
+    localparam longint HoldStep = 250;
+    int lock_beats;
+    longint setpoint;
+    longint lost_edge;
+    longint los_edge;
+    longint next_fb;
+    longint hold_tick;
+    longint back_tick;
+    longint exit_tick;
+    longint avg;
+    longint target;
+    longint low;
+    longint high;
+    logic [31:0] status;
+    logic [31:0] value;
+    longint start_word;
+    longint distance;
+    longint direction;
+    int first_load;
+    int last_load;
+    longint largest;
+    int mode_faults;
+    int updates_at_back;
+    int dropped;
+    bit reached;
+    setpoint = beat_cycles() / 4 + 44;
+    default_loop(1, 0.5);
+    loop_cfg[1].kp = 0.9 / 0.5;
+    loop_cfg[1].avg_shift = 12;
+    loop_cfg[1].hold_step = int'(HoldStep);
+    set_plant(0.5, 0.5);
+    fb_osc.set_offset(5.0e-6);
+    set_tag_cfg(4'b0011, nexp, glitch, los_beats);
+    ctrl_value[CtrlHelperExt] = 1'b1;
+    ctrl_value[CtrlHoldEn] = 1'b1;
+    reg_write(RegCtrl, ctrl_value);
+    reg_write(RegSpM, 32'(setpoint));
+    sp_m_target = setpoint;
+    program_loop(1, 1'b0);
+    start_tagging();
+    reg_write(LoopBase[1] + LoopCtrl, 32'h1);
+    wait_locked(1, 600, lock_beats);
+    if (lock_beats < 0) begin
+      fail("MAIN did not lock before the REF loss");
+      return;
+    end
+    reg_write(RegIrqRaw, 32'h1FF);
+
+    // REF goes quiet right after one of its stamps
+    main_loads.delete();
+    wait (last_ref_edge > helper_edges - 2);
+    lost_edge = last_ref_edge;
+    los_edge = lost_edge + longint'(los_beats) * beat_cycles();
+    blank[ChRef] = 1'b1;
+
+    // FB jumps in phase, in the middle of its high half, before its last
+    // stamp ahead of the REF loss, so the last PHASE update carries a large
+    // P term and the word ends far from the average
+    do begin
+      @(posedge clk_dmtd);
+      next_fb = helper_edges + longint'((1.0 - channel_phase(ChFb) - PhaseJump) * real'(beat_cycles()));
+    end while (!(channel_phase(ChFb) > 0.2 && channel_phase(ChFb) < 0.3 && next_fb + beat_cycles() >= los_edge - 100));
+    if (next_fb >= los_edge - 100) fail("testbench: no FB stamp between the phase jump and the REF loss");
+    fb_osc.add_cycles(PhaseJump);
+
+    // HOLD entry
+    hold_tick = -1;
+    while (hold_tick < 0 && helper_edges < los_edge + 4 * beat_cycles()) begin
+      repeat (8) @(posedge clk);
+      reg_read(RegStatus, status);
+      if (status[9:8] == 2'(LOOP_HOLD)) hold_tick = tick;
+    end
+    if (hold_tick < 0) begin
+      fail("MAIN did not enter HOLD after the REF loss");
+      blank[ChRef] = 1'b0;
+      return;
+    end
+    reg_read(RegIrqRaw, value);
+    if (!value[IrqHoldover]) fail("HOLDOVER not raised");
+    reg_read(StateBase[1] + StateAvgLo, value);
+    low = longint'(value);
+    reg_read(StateBase[1] + StateAvgHi, value);
+    high = longint'(signed'(value));
+    avg = (high <<< 32) | low;
+    target = dac_target(avg, loop_cfg[1].bias);
+    first_load = -1;
+    for (int k = 0; k < main_loads.size(); k++) begin
+      if (main_loads[k].tick <= hold_tick) first_load = k;
+    end
+    if (first_load < 0) begin
+      fail("testbench: no MAIN load before the HOLD entry");
+      blank[ChRef] = 1'b0;
+      return;
+    end
+    start_word = longint'(main_loads[first_load].word);
+    distance = abs64(start_word - target);
+    direction = (target > start_word) ? 1 : -1;
+    if (distance < 30) begin
+      fail($sformatf("testbench: ramp of %0d LSB from 0x%04h to 0x%04h, too short for the test", distance, start_word,
+                     target));
+      blank[ChRef] = 1'b0;
+      return;
+    end
+
+    // REF returns a third of the way down the ramp, and its LOS clears
+    mode_faults = 0;
+    while (abs64(longint'(dac_m_word) - target) > distance - distance / 3
+           && tick - hold_tick < (distance + 8) * HoldStep) begin
+      repeat (50) @(posedge clk);
+      reg_read(RegStatus, status);
+      if (status[9:8] != 2'(LOOP_HOLD)) mode_faults++;
+    end
+    blank[ChRef] = 1'b0;
+    back_tick = -1;
+    while (back_tick < 0 && abs64(longint'(dac_m_word) - target) > 2
+           && tick - hold_tick < (distance + 8) * HoldStep) begin
+      repeat (20) @(posedge clk);
+      reg_read(RegStatus, status);
+      if (status[9:8] != 2'(LOOP_HOLD)) mode_faults++;
+      if (!status[StatusLos]) back_tick = tick;
+    end
+    updates_at_back = pd.updates_m;
+    if (back_tick < 0) begin
+      fail("testbench: REF LOS did not clear before the end of the ramp");
+      return;
+    end
+
+    // HOLD until the word is one LSB off the target
+    while (abs64(longint'(dac_m_word) - target) > 1 && tick - hold_tick < (distance + 8) * HoldStep) begin
+      repeat (50) @(posedge clk);
+      reg_read(RegStatus, status);
+      if (status[9:8] != 2'(LOOP_HOLD) && abs64(longint'(dac_m_word) - target) > 0) mode_faults++;
+    end
+    if (mode_faults > 0) begin
+      fail($sformatf("M_MODE left HOLD in %0d polls before the word reached the target", mode_faults));
+    end
+    @(posedge clk);
+    @(negedge clk);
+    if (abs64(longint'(dac_m_word) - target) != 1) begin
+      fail($sformatf("MAIN word 0x%04h, not one LSB from the hold target 0x%04h after the ramp time", dac_m_word,
+                     target));
+      return;
+    end
+
+    // the last step comes HOLD_STEP ticks after the one before it, and the
+    // mode reads FREQ from the tick after its strobe
+    exit_tick = main_loads[main_loads.size() - 1].tick + HoldStep;
+    read_at(exit_tick - 2, RegStatus, status);
+    if (status[9:8] != 2'(LOOP_HOLD)) fail($sformatf("M_MODE %0d in the tick before the last ramp load", status[9:8]));
+    read_at(exit_tick + 1, RegStatus, status);
+    if (status[9:8] != 2'(LOOP_FREQ)) fail($sformatf("M_MODE %0d in the tick after the last ramp load, FREQ expected",
+                                                    status[9:8]));
+    dropped = pd.updates_m - updates_at_back;
+    if (dropped == 0) fail("testbench: no FB update arrived between the return of REF and the end of the ramp");
+    repeat (4) @(posedge clk);
+
+    // every load from the last PHASE update to the target
+    largest = 0;
+    reached = 1'b0;
+    last_load = first_load;
+    for (int k = first_load + 1; k < main_loads.size() && !reached; k++) begin
+      longint step;
+      step = longint'(main_loads[k].word) - longint'(main_loads[k-1].word);
+      if (abs64(step) > largest) largest = abs64(step);
+      if (step != direction) begin
+        fail($sformatf("MAIN load of 0x%04h in tick %0d moved %0d LSB, the ramp moves %0d", main_loads[k].word,
+                       main_loads[k].tick, step, direction));
+      end
+      if (k > first_load + 1 && main_loads[k].tick - main_loads[k-1].tick != HoldStep) begin
+        fail($sformatf("MAIN ramp loads in ticks %0d and %0d, HOLD_STEP is %0d", main_loads[k-1].tick,
+                       main_loads[k].tick, HoldStep));
+      end
+      reached = (longint'(main_loads[k].word) == target);
+      last_load = k;
+    end
+    if (!reached) fail($sformatf("no MAIN load reached the hold target 0x%04h", target));
+    else if (main_loads[last_load].tick != exit_tick) begin
+      fail($sformatf("last ramp load in tick %0d, %0d expected", main_loads[last_load].tick, exit_tick));
+    end
+
+    // FREQ from the average, then lock again
+    wait_locked(1, 600, lock_beats);
+    if (lock_beats < 0) fail("MAIN did not relock after the ramp");
+    $display("METRIC ref_back_mid_ramp_distance=%0d hold_step=%0d ref_back_after_ticks=%0d updates_in_hold=%0d",
+             distance, HoldStep, back_tick - hold_tick, dropped);
+    $display("METRIC ref_back_mid_ramp_largest_step=%0d relock_beats=%0d", largest, lock_beats);
+  endtask
+
   task automatic run_test();
     int beats;
     int steps;
@@ -1798,6 +2018,10 @@ module tb_dd;
       "sat_helper", "sat_main": begin
         cycle_budget = 1200 * beat_cycles() * 4;
         test_saturation((test_name == "sat_main") ? 1 : 0);
+      end
+      "ref_back_mid_ramp": begin
+        cycle_budget = 1600 * beat_cycles() * 4;
+        test_ref_back_mid_ramp();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -702,7 +702,8 @@ module tb_dd_ctl;
 
   function automatic void helper_down();
     for (int ch = 0; ch < NumCh; ch++) begin
-      if (channel_watched(ch)) begin
+      // a channel that already reads LOS sees no rise, so it raises no LOS interrupt
+      if (!model_los(ch)) begin
         pd.lost(ch);
         model_raw_los = 1'b1;
       end
@@ -2179,6 +2180,187 @@ module tb_dd_ctl;
     repeat (5) check_beat("after a random start");
   endtask
 
+  // HELPER_LOST set by the watchdog, as the model sees it
+  function automatic void watchdog_fired();
+    for (int ch = 0; ch < NumCh; ch++) if (channel_watched(ch)) pd.lost(ch);
+    helper_lost   = 1'b1;
+    model_raw_los = 1'b1;
+  endfunction
+
+  task automatic stop_helper_clock();
+    @(helper_low);
+    helper_on = 1'b0;
+  endtask
+
+  // HELPER_LOST cleared by the stamps that follow the restart
+  task automatic restart_helper_clock(string what);
+    wr(RegWdTicks, 32'd0);
+    @(helper_low);
+    helper_on = 1'b1;
+    repeat (3) check_beat({what, ": helper clock back"});
+  endtask
+
+  // STATUS.HELPER_LOST or IRQ_RAW.LOS read in a planned tick after a write of WD_TICKS
+  task automatic lost_read(longint write_tick, longint offset, bit [11:0] addr, bit expected, string what);
+    bit [31:0] data;
+    bit err;
+    bit seen;
+    transfer_at(write_tick + offset, 1'b0, addr, 32'h0, 4'h0, data, err);
+    seen = (addr == RegStatus) ? data[StatusHelperLost] : data[IrqLos];
+    if (seen !== expected)
+      fail($sformatf("%s: %s read %0b %0d ticks after the write of WD_TICKS, %0b expected", what,
+                     addr == RegStatus ? "HELPER_LOST" : "IRQ_RAW.LOS", seen, offset, expected));
+  endtask
+
+  // the watchdog switched on while the helper clock has been stopped for longer
+  // than the limit: it counts from the write, so HELPER_LOST reads 1 from
+  // WD_TICKS + 2 ticks after the access phase and IRQ_RAW.LOS two ticks later
+  task automatic test_wd_enable();
+    localparam longint Limit = 700;
+    longint access_tick;
+    string what;
+    watchdog_ticks = 200_000;
+    power_up();
+    program_tagging(4'h7, 10, 16, 4);
+    wr(RegWdTicks, 32'd0);
+    wr(RegIrqEn, 32'h1 << IrqLos);
+    start_tagging();
+    repeat (3) check_beat("before the helper clock stops");
+
+    // planned reads are at least three ticks apart, so each round reads other ticks
+    for (int round = 0; round < 3; round++) begin
+      what = $sformatf("watchdog enabled, round %0d", round);
+      wait_quiet(300, 100);
+      stop_helper_clock();
+      wait_ticks(3 * Limit);
+      check_model_reg(RegStatus, {what, ": helper clock stopped, watchdog off"});
+      access_tick = now_tick() + 3;
+      write_check(RegWdTicks, 32'(Limit), 4'hF, what, access_tick);
+      lost_read(access_tick, 3, RegStatus, 1'b0, what);
+      case (round)
+        0: begin
+          lost_read(access_tick, Limit + 1, RegStatus, 1'b0, what);
+          lost_read(access_tick, Limit + 4, RegIrqRaw, 1'b1, what);
+        end
+        1: lost_read(access_tick, Limit + 2, RegStatus, 1'b1, what);
+        default: begin
+          lost_read(access_tick, Limit + 3, RegIrqRaw, 1'b0, what);
+          lost_read(access_tick, Limit + 6, RegStatus, 1'b1, what);
+        end
+      endcase
+      wait_ticks(4);
+      if (irq_rise_tick != access_tick + Limit + 5)
+        fail($sformatf("%s: irq_o rose in tick %0d, %0d expected", what, irq_rise_tick, access_tick + Limit + 5));
+      watchdog_fired();
+      check_model_reg(RegStatus, {what, ": HELPER_LOST"});
+      check_model_reg(RegIrqRaw, {what, ": HELPER_LOST"});
+      clear_irq(IrqLos, what);
+      restart_helper_clock(what);
+    end
+  endtask
+
+  // a write that lowers WD_TICKS to a running count or below it, with the count
+  // started by the last stamp or by the write that enabled the watchdog
+  task automatic wd_lower_round(bit from_stamp, longint delta, string what);
+    localparam longint Running = 1000;
+    longint enable_tick;
+    longint lower_tick;
+    longint lost_tick;
+    longint limit;
+    bit [31:0] status;
+    if (from_stamp) wr(RegWdTicks, 32'd20_000);
+    wait_quiet(300, 100);
+    stop_helper_clock();
+    if (from_stamp) begin
+      wait_ticks(1500);
+      check_model_reg(RegStatus, {what, ": before the write"});
+      limit = 500;
+      lower_tick = now_tick() + 3;
+      lost_tick = lower_tick + 2;
+    end else begin
+      wait_ticks(200);
+      enable_tick = now_tick() + 3;
+      write_check(RegWdTicks, 32'd50_000, 4'hF, what, enable_tick);
+      check_model_reg(RegStatus, {what, ": before the write"});
+
+      // the count is t - enable_tick - 1 in tick t
+      lower_tick = enable_tick + 1 + Running;
+      limit = Running + delta;
+      lost_tick = enable_tick + limit + 2;
+      if (lost_tick < lower_tick + 2) lost_tick = lower_tick + 2;
+    end
+    write_then_read(lower_tick, RegWdTicks, 32'(limit), 4'hF, RegStatus, status);
+    if (status[StatusHelperLost] !== (lost_tick == lower_tick + 2))
+      fail($sformatf("%s: HELPER_LOST read %0b in the second tick after the write of WD_TICKS %0d", what,
+                     status[StatusHelperLost], limit));
+    lost_read(lower_tick, 5, RegStatus, 1'b1, what);
+    wait_ticks(4);
+    if (irq_rise_tick != lost_tick + 3)
+      fail($sformatf("%s: irq_o rose in tick %0d, %0d expected", what, irq_rise_tick, lost_tick + 3));
+    watchdog_fired();
+    check_model_reg(RegStatus, {what, ": HELPER_LOST"});
+    check_model_reg(RegIrqRaw, {what, ": HELPER_LOST"});
+    clear_irq(IrqLos, what);
+    restart_helper_clock(what);
+  endtask
+
+  task automatic test_wd_lower();
+    watchdog_ticks = 250_000;
+    power_up();
+    program_tagging(4'h7, 10, 16, 4);
+    wr(RegWdTicks, 32'd0);
+    wr(RegIrqEn, 32'h1 << IrqLos);
+    start_tagging();
+    repeat (3) check_beat("before the helper clock stops");
+    wd_lower_round(1'b1, 0, "below the count since the last stamp");
+    wd_lower_round(1'b0, -1, "one below the running count");
+    wd_lower_round(1'b0, 0, "equal to the running count");
+    wd_lower_round(1'b0, 1, "one above the running count");
+    wd_lower_round(1'b0, 2, "two above the running count");
+  endtask
+
+  // a helper-domain reset while every enabled channel reads LOS raises no LOS
+  // interrupt, and a disabled channel with a running input does not count
+  task automatic test_helper_reset_in_los();
+    bit [31:0] raw;
+    watchdog_ticks = 150_000;
+    power_up();
+    program_tagging(4'h3, 10, 16, 2);
+    wr(RegIrqEn, 32'h1 << IrqLos);
+    start_tagging();
+    repeat (3) check_beat("before the inputs stop");
+
+    // REF and FB lose their signals
+    wait_quiet(300, 100);
+    @(helper_low);
+    stop[0] = 1'b1;
+    stop[1] = 1'b1;
+    wait_los(0, 4 * 1024, "REF stopped");
+    wait_los(1, 4 * 1024, "FB stopped");
+    wait_ticks(10);
+    check_model_reg(RegStatus, "REF and FB in LOS");
+    clear_irq(IrqLos, "LOS of REF and FB");
+
+    helper_reset_assert();
+    wait_ticks(20);
+    check_model_reg(RegStatus, "helper domain in reset");
+    rd(RegIrqRaw, raw);
+    if (raw[IrqLos]) fail("IRQ_RAW.LOS set by a helper reset while every enabled channel read LOS");
+    if (irq !== 1'b0) fail("irq_o set by a helper reset while every enabled channel read LOS");
+    check_model_reg(RegIrqRaw, "helper domain in reset");
+
+    // inputs back during the reset, then tagging resumes without a LOS rise
+    @(helper_low);
+    stop[0] = 1'b0;
+    stop[1] = 1'b0;
+    wait_ticks(40);
+    wait_quiet(100, 300);
+    helper_reset_release();
+    wait_status(StatusHsetBusy, 1'b0, 400, "bundle after the helper reset");
+    repeat (4) check_beat("after the helper reset");
+    check_model_reg(RegIrqRaw, "after the helper reset");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -2201,6 +2383,9 @@ module tb_dd_ctl;
       "same_tick": test_same_tick();
       "tagging": test_tagging();
       "rand_init": test_rand_init();
+      "wd_enable": test_wd_enable();
+      "wd_lower": test_wd_lower();
+      "helper_reset_in_los": test_helper_reset_in_los();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
