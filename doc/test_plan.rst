@@ -40,6 +40,15 @@ Testbenches
      - WORD requests, grants and load ticks on time, late by zero, one and many
        ticks, and still running at the next boundary, with ``seq_fault_o``
        and the discarded cycle
+   * - ``tb_srv``
+     - ``kfl_srv`` with ``kfl_alu`` and ``kfl_mul``
+     - pattern records with errors up to the 36-bit limit, mode commands,
+       pattern boundaries, sequencer stops and resets, with the operands of
+       ``kfl_reg`` served on the register bus and WORD requests that read y
+       and the detuning, against a model of the servo sections of the design
+       specification. Where the specification leaves a point open, the model
+       also tries the other reading, and the log names the one the design
+       follows
    * - ``tb_ctl``
      - ``kfl_top``
      - APB register map, commit rules and their timing, phase edges and
@@ -100,10 +109,23 @@ specification.
      - ``las_acquire``, ``las_track``, ``las_conv_lost``, ``lock_acq_laser``
    * - saturation of y, i and d and reversal out of it
      - Servo
-     - ``servo_sat_reverse``, ``alu_extremes``
+     - ``servo_sat_reverse``, ``alu_extremes``, ``srv_d_sat``,
+       ``srv_iy_sat``, ``srv_random_sat``, ``srv_random_sat_2``
+   * - servo modes, command priorities, lock detector, loss of lock,
+       faults and the sweep search at the servo's own ports
+     - Servo, Modes
+     - ``srv_modes``, ``srv_random``, ``srv_random_2``, ``srv_random_block``,
+       ``srv_reset``, ``srv_randinit``
    * - holdover and the drift integrator
      - Holdover
      - ``holdover_p1``, ``holdover_p4``, ``irq_all``
+   * - loss of lock into holdover, last-good restore, no P term left
+     - Modes, Holdover
+     - ``unlock_hold`` with a forced error, and ``unlock_hold_closed``, which
+       locks on the plant model with ``AUTO_HOLD`` set, steps the line by
+       three half-widths and compares every holdover pattern with the
+       last-good i plus the drift since, where the last P term (about 500
+       LSBs) would show
    * - reacquisition sweep
      - Reacquisition sweep
      - ``sweep_step``, ``sweep_conv_lost``
@@ -119,6 +141,15 @@ specification.
    * - time of day and 1PPS with fine code
      - Time of day, Time of day and 1PPS
      - ``pps_2000``, ``tod_ops``
+   * - first use of a new time-of-day increment, across holdover entry
+       and exit
+     - Time of day, Time of day and 1PPS
+     - ``holdover_pps`` checks every 1PPS edge. Adding each word one update
+       early or late moves the time by at most 2^-20 tick, so TPS is
+       rewritten from the model to place six edges where that would change
+       the tick or the fine code. A copy of the RTL whose time-of-day unit
+       adds the word one update late was run with this test and failed at
+       the three edges planned against that reading.
    * - phase step, seconds load, slew and the snapshot
      - Time of day
      - ``tod_ops``
@@ -132,6 +163,9 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/cov/kfl_cover.sv``,
 which is bound into ``kfl_top`` in the coverage build. They observe the ports
 of ``kfl_top`` and the nets between its units, never a unit's internal state.
+``cp_sat_d`` is bound into ``kfl_srv`` instead, on its ``d_sat_o`` port,
+because no top-level test runs long enough for d to reach its limit and
+``tb_srv`` does.
 Each must be hit at least once over all tests. Where the event has no net of
 its own, the cover module derives it from the ports as the table states.
 
@@ -335,3 +369,654 @@ In that run ``syn_late`` failed with "WORD requested while the previous WORD
 is still running", so ``make coverage`` exits with an error. The test fails
 in the same way in the simulator with seeds 1 and 4, and it passes there with
 its listed seed 22. It is not yet listed as a known failure.
+
+DDMTD block
+-----------
+
+The DDMTD block is verified at the top level by ``tb_dd``, which drives
+``kfl_dd_top`` over APB and closes both loops through oscillator models. No
+sampled clock is toggled in the simulation. At every helper edge the
+testbench computes each channel's level from real-valued phases, as a square
+wave of the channel's phase plus Gaussian jitter on fixed seeds. REF has its
+own frequency offset and phase steps, FB comes from an oscillator tuned by
+the MAIN DAC word with a first-order response (100 ns), and AUX is REF delayed
+by a programmed time. The helper clock is either exactly f·N/(N+1) or comes
+from an oscillator tuned by the HELPER DAC word, and it can be stopped. A
+plant gain G gives each oscillator's tuning in tag units per DAC LSB per beat.
+
+The reference model (``dv/ddmtd/kfl_dd_model_pkg.sv``) is written from the
+design and interface specifications. It runs the deglitcher of each channel
+on the very samples that the testbench drove, and the pairing, errors,
+periods and AUX blocks of the phase detector, so stamps, E_H, F_H, E_M, F_M
+and AUX_MEAN are predicted exactly, with jitter included. The only constant
+taken from the design is the offset of its tag counter, learned once from
+STAMP0 and then predicted from each helper reset release. Loop behaviour is
+judged against the oscillator phases that the model measures and against the
+closed-loop response that ``dv/ddmtd/dd_loop_tf.py`` computes with SciPy.
+The model does not yet predict DAC words update by update, because the servo
+section of the design specification is still empty.
+
+Tests are in ``dv/tests/dd_top.list`` and run with ``--block dd``. Unless a
+line says otherwise the input clocks are at 125 MHz, N = 2^10, GLITCH is 8
+and there is no jitter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature or finding
+     - section
+     - tests
+     - checks
+   * - register reset values
+     - Register map
+     - ``dd_reg_reset``
+     - every register, both DAC ports and STATUS with the helper domain in
+       reset and after it
+   * - refused transfers, byte lanes, reserved bits, read-only and write-only
+       registers
+     - APB4, Register map
+     - ``dd_reg_access``
+     - PSLVERR on unmapped and misaligned addresses, on each field range and on
+       TAG_CFG while tagging, with no effect; range check after the strobes
+   * - stamps, errors, periods and AUX blocks
+     - Phase read-back, AUX phase
+     - ``dd_stamps``, ``dd_stamps_jitter``, ``dd_stamps_randinit``
+     - every beat's STAMP0 to STAMP2, E_H, F_H, E_M, F_M and each AUX_MEAN
+       exactly as the model gives them
+   * - AUX phase over one period, 3 ps rms at N = 2^14
+     - AUX phase
+     - ``dd_aux_sweep_0`` to ``dd_aux_sweep_3``
+     - every 64-sample block mean within ±2 tag units of the ideal phase,
+       equal to the model's block mean, and continuous across the wrap
+   * - MAIN lock from 5 ppm and phase error over 1,000 beats at N = 2^14
+     - Servo
+     - ``dd_main_lock``, ``dd_main_lock_randinit``
+     - lock declared and M_LOCK raised, mean phase error within ±1 tag unit
+       of SP_M, no loss of lock
+   * - phase-step response of each loop
+     - Servo
+     - ``dd_step_helper``, ``dd_step_main``
+     - each error after a 100 tag unit REF step within 3 tag units plus 5% of
+       the step of the SciPy response
+   * - setpoint move of half a period
+     - Servo, Interrupts
+     - ``dd_slew``
+     - no move of SP_M_NOW above SLEW, MAIN locked throughout, SHIFT_DONE,
+       mean error against the new setpoint within ±1 tag unit
+   * - D1, pull-in at the edges of the capture range and beyond it
+     - Servo
+     - ``dd_pull_in_*`` for N = 2^10, 2^14 and 2^16
+     - HELPER locks from ±0.95 of 1/(4N), and from 3.6 times beyond it with
+       the helper fast, through SEARCH
+   * - D2, helper-domain reset alone mid-traffic
+     - Collisions and ordering
+     - ``dd_helper_reset``
+     - NEXP 11, GLITCH 6 and LOS_BEATS 3: HELPER_READY falls with every
+       channel LOS, stamps and errors exact again after it, both loops relock
+   * - D3, REF lost soon after lock with a large P term
+     - Loss of signal and the watchdog
+     - ``dd_ref_loss``
+     - HOLD within LOS_BEATS·N helper cycles of the last REF stamp, HOLDOVER
+       and LOS raised, no MAIN DAC step above one LSB, relock after REF returns
+   * - REF back while the MAIN holdover ramp still runs
+     - Servo, Update latencies
+     - ``dd_ref_back_mid_ramp``
+     - a FB phase jump of N/8 before the last MAIN update ahead of the REF
+       loss leaves the word at least 30 LSB from the hold target, with
+       HOLD_STEP 250, and REF returns a third of the way down the ramp: MAIN
+       stays in HOLD with REF's LOS clear and at least one FB update dropped,
+       every load from the last PHASE update on moves one LSB towards
+       BIAS + avg / 2^24, with avg as M_AVG reads it in HOLD, ramp loads
+       exactly HOLD_STEP ticks apart, M_MODE FREQ from the tick after the
+       strobe of the load that reaches the target, relock
+   * - D4, system reset alone mid-traffic, one dropped beat while locked
+     - Collisions and ordering
+     - ``dd_system_reset``, ``dd_drop_beat``
+     - registers back to reset with the helper domain running, HELPER in FREQ
+       at once moves its word by at most 8 LSB; after a dropped REF beat no
+       LOS, no HOLD, no interrupt and no DAC step above the steady ones
+   * - D5, helper clock stopped mid-traffic
+     - Loss of signal and the watchdog
+     - ``dd_helper_stop``
+     - HELPER_LOST within WD_TICKS of the last stamp, MAIN in HOLD, every
+       channel LOS, LOS and HOLDOVER raised, relock after the clock returns
+   * - access in the first tick after the system reset
+     - APB4
+     - ``dd_apb_first_tick``
+     - no transfer completes during the reset, and a write whose access phase
+       is the first tick after the release completes and takes effect
+   * - integrator saturation with the error reversing sign
+     - Servo
+     - ``dd_sat_helper``, ``dd_sat_main``
+     - each integrator reaches 2^39 - 1 in FREQ with I_SAT, the DAC word
+       stops at 65535, and both leave the limit on the updates after the
+       error reverses
+
+Two checks are narrowed on purpose. E_M is compared only while SP_M_NOW
+equals the SP_M target, because the model does not step sp_m update by
+update. A DAC strobe is not checked at the first clock edge of a reset,
+because a flop of the random initial state whose reset net starts low sees
+no reset edge before it.
+
+``dd_main_lock`` (1,000 beats at N = 2^14) and each part of the AUX sweep are
+the longest lines. Run two at a time on a loaded machine they took about 2.5
+minutes each, and about 7.5 minutes each with all 31 lines on 8 cores. The
+three N = 2^16 pull-in lines took 2.5 to 4 minutes in that full run, and every
+other line under 70 seconds.
+
+The step tests need the responses written by
+``python3 dv/ddmtd/dd_loop_tf.py --loop helper --out build/dd_loop_tf/helper.txt``
+and the same with ``--loop main``. A test that cannot read its file fails.
+
+The following are not covered yet: DAC words predicted update by update, the
+average, output and DAC word saturation bits, the tick of the first ramp load
+after a HOLD entry, the overrun and glitch counters with TAG_ERR, COUNT_CLEAR,
+interrupt enables and ``irq_o`` timing, and an access in the first tick after
+the helper-domain reset.
+
+Control plane
+~~~~~~~~~~~~~
+
+``tb_dd_ctl`` drives ``kfl_dd_top`` over APB with the loops off, or with zero
+gains where a loop event is needed, so every DAC word is predicted exactly.
+Each input is a plain toggling clock whose period is ``BEAT`` units of 7 ps,
+and the helper clock has ``BEAT + 1`` units, so every input beats against the
+helper with a period of exactly ``BEAT`` helper cycles (1,000 unless a line
+says otherwise). Input edges sit 3 ps off the helper lattice and never meet a
+helper edge. Each channel has its own phase and high time, can be stopped
+low, and the helper clock can be stopped while it keeps its lattice. With a
+beat of 1,000 cycles the registers read a frequency error of 1,000 - N, so
+NEXP is visible in F_H.
+
+The register model (``dv/ddmtd/kfl_dd_reg_model_pkg.sv``) is written from the
+interface specification. It holds the register map with masks, reset values
+and access types, applies byte strobes and the field ranges to the merged
+word, and decides each PSLVERR. It runs the deglitcher, flags and LOS timer of
+each channel on the samples that the mixer took, tags each sample at helper
+edge k as (k - 3) mod 2^20 from the helper reset release, models the stamp
+crossing through a system reset, and pairs stamps into E_H, F_H, E_M, F_M and
+AUX blocks. Read-back is compared at helper slots where no stamp is in
+flight. Monitors check ``pready_o`` against the system reset release in every
+tick, both DAC ports against the modelled loads in every tick, ``prdata_o`` at
+0 outside a read access phase and after a refused transfer, and ``irq_o``
+in the tick after every IRQ_STATUS read and whenever IRQ_EN has been 0 for two
+ticks.
+
+Tests are in ``dv/tests/dd_ctl.list``. Each runs in a few seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - section
+     - stimulus and checks
+   * - ``dd_ctl_reg_reset``
+     - Register map
+     - every register at its reset value with the helper domain in reset and
+       after it, DAC words 0x8000, ``irq_o`` low
+   * - ``dd_ctl_hset_busy``
+     - Tagging
+     - HSET_BUSY as reset value, while a bundle waits for the helper domain
+       in reset, and two and five ticks after each change of TAG_EN
+   * - ``dd_ctl_reg_access``
+     - APB4, Register map, DAC ports
+     - all ones, all zeros, every single bit flip and each byte lane alone on
+       every read-write register, 800 random writes with random strobes, writes
+       to read-only registers, CMD and IRQ_RAW with nothing set, BIAS loads
+       of each DAC word in the second tick after the access, SP_M_NOW against
+       SP_M modulo N, ``pprot_i`` ignored; with both loops enabled but no
+       update, no load on entry to FREQ or on a BIAS write, SP_M_NOW held with
+       SLEWING, and BIAS loaded in the second tick after ENABLE clears
+   * - ``dd_ctl_reg_errors``
+     - APB4, Register map
+     - a read of every byte address and a write to every unmapped or
+       misaligned one with no effect, each field range just outside and at
+       its limits with lanes that do and do not cover the field, TAG_CFG
+       refused while tagging with the helper domain still on the old N
+   * - ``dd_ctl_apb_reset``
+     - APB4, Collisions and ordering
+     - system resets with a read and a write held in the access phase through
+       the reset, and with a read, a refused read and a write whose setup is
+       the last tick of the reset, each completing in the first tick after it
+   * - ``dd_ctl_sys_reset``
+     - Collisions and ordering
+     - system reset alone for two beats with tagging at NEXP 11: DAC ports at
+       0x8000 without a load during it, one load of 0x8000 after it,
+       HELPER_READY right after it, STAMP registers 0 until tagging is enabled
+       again, tags that continue the helper count, the dropped stamps counted
+       as OVERRUNS with TAG_ERR, no update from a stale stamp, W1C of TAG_ERR
+       on its own byte lane with ``irq_o`` falling two ticks later
+   * - ``dd_ctl_helper_reset``
+     - Collisions and ordering, Clocks and resets
+     - helper-domain reset alone mid-beat with NEXP 11, GLITCH 20 and
+       LOS_BEATS 3, and an AUX input of 25 ones per beat that gives stamps only
+       with GLITCH at most 25: LOS of every channel with the interrupt,
+       register traffic and a refused TAG_CFG write during the reset,
+       HELPER_READY timing, exact stamps and errors after it, LOS of FB
+       3·2048 cycles after its last stamp, HELPER_READY 0 in the tick before
+       the second system edge after helper edge 3 and 1 from that edge, and
+       TAG_EN written in the first tick in which HELPER_READY is 1
+   * - ``dd_ctl_helper_reset_stamp``
+     - Collisions and ordering
+     - helper-domain resets 2.5 to 9.5 helper cycles after the edge of the
+       sample that closed a REF window: STAMP0, E_H and F_H either with that
+       stamp or without it, never in between, and no update from the first
+       stamp after the reset
+   * - ``dd_ctl_helper_reset_in_los``
+     - Loss of signal and the watchdog, Collisions and ordering
+     - REF and FB stopped until both read LOS, AUX disabled with its input
+       running, the LOS interrupt cleared, then a helper-domain reset: no LOS
+       interrupt and ``irq_o`` low, exact read-back after the release
+   * - ``dd_ctl_bundle_collisions``
+     - Tagging, Collisions and ordering
+     - TAG_EN set, cleared, TAG_CFG changed and TAG_EN set again within nine
+       ticks, and a helper-domain reset two ticks after TAG_EN is set: the
+       helper domain ends with the latest settings, seen in the LOS time of a
+       stopped input (LOS_BEATS·N)
+   * - ``dd_ctl_irq_los``
+     - Loss of signal and the watchdog, Interrupts
+     - LOS of AUX without input and of REF stopped mid-traffic against the
+       model's LOS time, IRQ_EN set while the raw bit is set with ``irq_o``
+       two ticks later, W1C without and with the bit's lane, no interrupt when
+       TAG_EN is cleared or for a channel disabled in CH_EN
+   * - ``dd_ctl_counters``
+     - Counters, Interrupts
+     - GLITCH 200 against AUX high times of 100 cycles, so windows are
+       abandoned, three times, then overruns from a long system reset with
+       TAG_ERR, COUNT_CLEAR without its lane and with it, EVENTS at 0 in the
+       second tick after the clear
+   * - ``dd_ctl_count_clear``
+     - Counters, Collisions and ordering
+     - the tick in which a glitch stamp is counted, found from the first
+       EVENTS read that shows it and checked on a second stamp, then
+       COUNT_CLEAR with the tick between its access phase and its effect one
+       before, on and one after that tick: the count reads 1, 1 and 0
+   * - ``dd_ctl_irq_aux``
+     - AUX phase, Interrupts
+     - AUX blocks of 4 and 8 samples with AUX_DONE, a block restarted by a new
+       AUX_EXP and not by the same value, and an AUX phase of -N/2
+   * - ``dd_ctl_helper_lost``
+     - Loss of signal and the watchdog
+     - helper clock stopped for six beats with WD_TICKS 12,000: ``irq_o``
+       for HELPER_LOST against the last REF stamp, every channel LOS,
+       HELPER_LOST cleared by the next REF stamp, which gives no update; no
+       HELPER_LOST with WD_TICKS 0, nor with REF stopped while FB runs;
+       HELPER_LOST cleared by a helper-domain reset during the stop and by
+       clearing TAG_EN
+   * - ``dd_ctl_wd_enable``
+     - Loss of signal and the watchdog
+     - WD_TICKS 700 written while the watchdog is off and the helper clock
+       has been stopped for 2,100 ticks: HELPER_LOST reads 0 three and
+       WD_TICKS + 1 ticks after the access phase and 1 from WD_TICKS + 2,
+       IRQ_RAW.LOS 0 at WD_TICKS + 3 and 1 at WD_TICKS + 4, ``irq_o`` from
+       WD_TICKS + 5
+   * - ``dd_ctl_wd_lower``
+     - Loss of signal and the watchdog
+     - helper clock stopped, then WD_TICKS lowered below the count since the
+       last stamp, and to one below, equal to, one above and two above a
+       count started by the write that enabled the watchdog: HELPER_LOST
+       reads 1 in the second tick after the access phase, except at two
+       above, where it reads 0 there because the count reaches the limit one
+       tick later, and ``irq_o`` rises three ticks after HELPER_LOST
+   * - ``dd_ctl_irq_loops``
+     - Interrupts
+     - H_LOCK, H_UNLOCK, M_LOCK with HELPER_EXT, SHIFT_DONE with SLEW 0,
+       M_UNLOCK and HOLDOVER from the HOLD bit, with zero gains and wide
+       thresholds, each with its enable, ``irq_o`` and W1C
+   * - ``dd_ctl_wide_values``
+     - Wide values, DAC ports
+     - HELPER in FREQ with Kf of 2^24 - 1 at N = 2^12, so i moves by more
+       than 2^32 per update until it saturates: H_I_HI returns the word
+       latched by the previous H_I_LO read, also after a refused read of and a
+       write to H_I_LO, H_I_LO and H_I_HI match i, H_DAC and the DAC port match
+       BIAS plus i / 2^24, I_SAT, and all cleared when HELPER goes off; MAIN in
+       FREQ integrates one F_M of 300 from a step of FB, and its reads leave
+       H_I_HI alone
+   * - ``dd_ctl_w1c_collision``
+     - Collisions and ordering, Interrupts
+     - LOS raised by helper resets at a fixed phase of the system clock: the
+       raw bit reads 0 and 1 around the tick that ``irq_o`` gives, a W1C in
+       the event tick leaves it set and one a tick later clears it;
+       HELPER_READY reads 1 in the tick after the reset falls and 0 from the
+       second system edge after it
+   * - ``dd_ctl_same_tick``
+     - Collisions and ordering
+     - REF, FB and AUX on one phase, so their stamps arrive in one tick: E_M
+       and AUX_MEAN of the same beat's REF stamp; FB and AUX moved ahead of
+       REF then pair with the previous REF stamp
+   * - ``dd_ctl_tagging_n10``, ``dd_ctl_tagging_n13``, ``dd_ctl_tagging_n16``
+     - Phase read-back
+     - stamps, errors, periods and AUX blocks on every beat at N = 2^10,
+       2^13 and 2^16, SP_H and SP_M changed every five beats, tagging off and
+       on again
+   * - ``dd_ctl_rand_init``
+     - Clocks and resets
+     - random initial state of ``kfl_dd_top``, then every reset value and
+       five beats of exact read-back
+
+A few points are open in the specification and are tested as read here.
+Clearing TAG_EN is taken as no LOS interrupt, because a channel counts as
+enabled only while TAG_EN is 1. A stamp delivered after a system reset while
+TAG_EN is 0 is ignored, so STAMP registers stay 0. While MAIN is off, SP_M_NOW
+follows a change of NEXP. A TAG_CFG write with no byte lane strobed while
+tagging, and a BIAS write with no lane strobed, are not made. Not covered
+here: the saturation of the event counters at 0xFFFF, an SP_H write in the
+tick in which a REF stamp is taken, and a stamp arriving while others wait.
+
+Tagger unit
+~~~~~~~~~~~
+
+``tb_dd_tag`` tests the helper-domain units without the rest of the block.
+It holds ``kfl_dd_hctl``, one ``kfl_dd_tag`` and one stamp ``kfl_dd_cdc`` per
+channel towards the system clock, the settings ``kfl_dd_cdc`` in the other
+direction, both reset synchronizers and the ``kfl_sync`` of the levels, all
+wired as in ``kfl_dd_top``. The testbench stands in for the register block.
+It sends the settings bundle after its reset, on every change and when the
+synchronized ``helper_ready`` rises while tagging is enabled, and holds it
+valid until the crossing takes it. Each input is a 125 MHz square wave with
+its own phase and Gaussian edge jitter on a fixed seed, and the helper clock
+is exactly f·N/(N+1). The level at every helper edge is computed from these
+parameters and driven between edges. Unless a test says otherwise the helper
+clock has a period of 8 ns and the system clock one of 2.353 ns.
+
+The reference model (``dv/ddmtd/kfl_dd_tag_model_pkg.sv``) is written from
+the design specification. It runs the deglitch window, the flags and the LOS
+timer of each channel on the samples that were driven, with the run level,
+settings, counter and crossing ready that the tagger sampled at each edge. It
+predicts ``stamp_valid_o``, ``stamp_o``, ``los_o`` and ``los_toggle_o`` in
+every helper cycle, and ``stamp_o`` is also checked while it holds. The helper
+control is checked on its own, with the tag counter against the helper edge
+numbering of the interface specification and ``up_o``, ``set_o`` and
+``run_o`` against the bundles delivered. Further checks do not depend on the
+model. Every clean stamp is the first sample at or after the jitter-free edge
+that the clock parameters give, and clean stamps are N apart. The tag of
+every stamp is (k - 3) mod 2^20 for its sample at helper edge k, and the flags
+of every stamp are exactly those of the events since the latest stamp taken.
+
+Each crossing is checked against the outcomes that its section gives. Every
+accepted word arrives once, whole and in order. Only a word in flight at a
+reset of either side may be lost. After a destination reset the latest word
+may arrive once more, and it must arrive again when the reset came before
+any source clock edge after the edge that delivered it or cut its valid
+cycle. Outside resets a stamp arrives in the tick after the third or fourth
+system edge after its accept, and the stamp crossing is ready again within 10
+helper cycles. The settings crossing is ready again within 58.8 ns at a 5 ns
+helper clock and within the same number of helper cycles at a slower one.
+Neither crossing is ready in its reset or in the first two cycles after it,
+neither delivers while its destination is in reset, and the synchronized
+levels follow the helper levels two system edges later.
+
+Tests are in ``dv/tests/dd_tag.list``. Unless a line says otherwise N is
+2^10 and there is no jitter. Every test ends by printing its cover counts,
+and a test fails when its own scenario was not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked and reached
+   * - ``dd_tag_clean_n10``, ``dd_tag_clean_n14``, ``dd_tag_clean_n10_200m``,
+       ``dd_tag_clean_n10_50m``
+     - clean edges at N = 2^10 and 2^14, and with the helper clock at
+       200 MHz and 50 MHz
+     - exact stamps N apart on every beat, gap flag on the first stamp only,
+       crossing timing
+   * - ``dd_tag_clean_short_beat``, ``dd_tag_clean_long_beat``
+     - helper offsets of +240 and -244 ppm at N = 2^10, beat periods of 0.8N
+       and 1.33N at the edges of the capture range
+     - exact stamps on every beat
+   * - ``dd_tag_jitter_1`` to ``dd_tag_jitter_4``
+     - 20 to 60 ps rms jitter with GLITCH drawn from 2 to 24 by the seed, N up
+       to 2^12
+     - stamps equal to the model through repeated windows
+   * - ``dd_tag_abandon``
+     - single ones placed in the low half of the beat and at both sides of
+       the N/4 limit
+     - abandoned windows, glitch and gap flags on the next stamp, a window
+       that closes at index N/4 - 1 and one abandoned there one sample short
+   * - ``dd_tag_los``, ``dd_tag_los_2``, ``dd_tag_los_7``,
+       ``dd_tag_los_long_beat``, ``dd_tag_los_2_long_beat``
+     - one missed beat, then one channel stopped low and one high for several
+       LOS times, LOS_BEATS drawn by the seed, 2, 4 and 7, beat periods of N
+       and 1.33N
+     - LOS exactly LOS_BEATS·N cycles after the last stamp, a toggle every
+       LOS time, LOS cleared with the next stamp, which carries gap. One
+       missed beat gives LOS only when two beat periods exceed the LOS time
+   * - ``dd_tag_overrun_slow``
+     - system clock slowed to 300 helper cycles, so a handshake spans beats
+     - dropped stamps, overrun and gap flags on the next stamp taken, flags
+       cleared after it
+   * - ``dd_tag_overrun_reset``
+     - system reset held for six beats
+     - exactly one stamp per channel taken during the reset and delivered
+       after it, the others dropped, overrun and gap on the first stamp after
+       tagging is enabled again
+   * - ``dd_tag_reset_sys``
+     - system reset alone, 0 to 12 ticks after a stamp accept and right after
+       a delivery
+     - no half transfer, no word twice except the allowed second delivery,
+       which is required and seen when the reset comes before the source
+       could see ack
+   * - ``dd_tag_reset_hlp``
+     - helper reset alone, 0 to 11 cycles after a stamp, with NEXP 11,
+       GLITCH 6 and LOS_BEATS 3
+     - counter restart, settings at their reset values and no stamp until the
+       resent bundle arrives, then the programmed settings, gap on each first
+       stamp
+   * - ``dd_tag_reset_hset``
+     - resets of either side while a bundle is in flight and right after its
+       delivery
+     - bundle lost only when in flight, delivered again when required, and
+       the programmed settings in use after each reset
+   * - ``dd_tag_enable``
+     - random channel enables and TAG_EN while other channels run, GLITCH 200
+     - windows cut by run falling without a stamp or glitch flag, LOS low after
+       an idle edge, gap after run low, running channels not restarted
+   * - ``dd_tag_limits_low``, ``dd_tag_limits_high``
+     - NEXP 3 and 31, GLITCH 1 and 255, LOS_BEATS 1 and 7
+     - settings taken at their range limits, N = 2^16 at the top
+   * - ``dd_tag_randinit_tag``, ``_hctl``, ``_cdc``, ``_sync``
+     - 15 ps rms jitter, a system reset and a helper reset, each from a random
+       initial state of one module
+     - as above
+   * - ``dd_tag_bias_0``, ``_2``, ``_5``, ``_10``
+     - 0, 2, 5 and 10 ps rms at N = 2^14, GLITCH 32, 48, 96 and 192, 1,000
+       beats on each channel
+     - mean stamp error within ±0.5 tag unit
+
+The deglitcher bias is the mean, over 1,000 beats, of the stamp error against
+the jitter-free beat edge that the model computes from the clock parameters.
+A clean stamp k is the first sample at or after the edge, so it places the
+edge in the helper cycle that ends at sample k. The error is measured from
+the middle of that cycle, k - 1/2. Measured from the edge itself, every mean
+is larger by 0.5 tag unit (``mean_from_edge`` on each METRIC line), because a
+clean edge then gives an error between 0 and 1. GLITCH is at least eight
+times the rms jitter in tag units, so that no stray one opens a window. The
+figures below were measured by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - jitter (ps rms)
+     - mean error, channels 0, 1 and 2 (tag units)
+     - rms error (tag units)
+   * - 0
+     - 0.223, 0.438, 0.351
+     - 0.22 to 0.44
+   * - 2
+     - -0.007, 0.041, -0.041
+     - 1.5 to 1.6
+   * - 5
+     - 0.024, -0.049, -0.035
+     - 2.4 to 2.5
+   * - 10
+     - -0.053, 0.016, 0.074
+     - 3.3 to 3.4
+
+At 0 ps the error of every beat is the same, set by the input phase that the
+seed draws.
+
+Where the specification leaves a point open, the testbench takes the
+following readings. The helper-domain reset leaves only the gap flag set. A
+flag that an event sets at the edge where a taken stamp clears the flags
+stays set, as the rule for the first stamp after ``run_i`` rises requires.
+``run_o`` changes in the same cycle as ``set_o``. The LOS timer counts from
+the last edge with ``run_i`` at 0 as from a stamp.
+
+Servo unit
+~~~~~~~~~~
+
+``tb_dd_srv`` tests ``kfl_dd_srv`` together with ``kfl_dd_mac``, wired as in
+``kfl_dd_top``. The testbench stands in for the phase detector and the
+register block. It sends update records on the HELPER and MAIN ports, drives
+the loss levels and search pulses, changes the settings between and during
+updates and gives BIAS strobes. The AUX port of the mac is idle or carries
+random AUX micro-ops, so that the loops meet back-pressure at the grant.
+
+The reference model (``dv/ddmtd/kfl_dd_srv_model_pkg.sv``) is written from
+the Servo and Shared arithmetic sections of the design specification and the
+Update latencies and DAC ports sections of the interface specification. It
+runs both loops and the mac tick by tick: the update queue, the action taken
+in each tick between updates, the grant by priority, the fixed latency of
+each operation, the results of its micro-ops, the mode rules with their
+counts, the hold ramp and the setpoint slew. In every tick the testbench
+compares the following with the model:
+
+* both DAC words and load strobes, the update ready outputs and the mac
+  request valids and grants;
+* mode, lock, i, avg, the status DAC word and I_SAT, OUT_SAT, AVG_SAT and
+  DAC_SAT of each loop;
+* the LOCK, UNLOCK, HOLDOVER and SHIFT_DONE events, ``sp_m_o`` and SLEWING.
+
+At each grant the request fields that the operation uses are compared with
+the settings of that tick. Each mac response, AUX included, is compared with
+the result computed from the request that was granted. Two checks do not use
+the model. No load in HOLD moves the word by more than one LSB, and loads in
+HOLD are at least HOLD_STEP ticks apart while HOLD_STEP is unchanged. Each
+move of ``sp_m_o`` is at most SLEW tag units the short way modulo N, or ends
+on the target.
+
+Tests are in ``dv/tests/dd_srv.list``. Every test prints its scenario counts
+and fails when its own scenario was not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked and reached
+   * - ``dd_srv_basic``
+     - BIAS after reset and by strobe in OFF, updates in OFF, dropped updates
+       with ``freq_ok`` or ``phase_ok`` at 0, both loops and back-to-back
+       updates, ENABLE cleared during an update and while idle
+     - first load after reset, BIAS loads, drops, queue ready, grant order
+   * - ``dd_srv_handover``
+     - FREQ_THR ± 1 with both signs, FREQ_CNT - 1 passes and a miss, FREQ_CNT
+       of 0, 1 and 255, FREQ_CNT lowered during an update, MAIN with HELPER
+       unlocked, locked, OFF, and with and without HELPER_EXT
+     - FREQ to PHASE exactly at the FREQ_CNT-th pass, MAIN only with HELPER
+       locked or with HELPER_EXT and HELPER OFF, count held at 255
+   * - ``dd_srv_lock``
+     - LOCK_THR and UNLOCK_THR ± 1 with both signs, LOCK_CNT and UNLOCK_CNT
+       - 1 hits and a miss, limits of 0 and 1, thresholds of 0 and 65535 with
+       errors of ±2^16, LOCK_CNT lowered during an update, for each loop
+     - lock and unlock exactly at the counts, LOCK and UNLOCK events, avg set
+       to i at lock, FREQ with i and the word kept after unlock
+   * - ``dd_srv_sat``
+     - each loop with both polarities: i driven to both limits in FREQ and in
+       PHASE and the error reversed, u clamped by P with i inside its range,
+       the word at 0 and 65535 by BIAS, avg brought to both limits
+     - I_SAT, OUT_SAT and DAC_SAT at both ends, integration held while HI or
+       LO pushes further and resumed when the error reverses
+   * - ``dd_srv_hold``
+     - HOLD by its bit with HOLD_STEP of 0, 1, 2, 3, 7 and 425, HOLD_STEP
+       changed during a ramp, REF lost during a ramp, holdover on REF loss,
+       REF lost during an update, no holdover unlocked or with HOLD_EN 0,
+       HELPER frozen, ENABLE cleared during a ramp, a target clamped at 65535
+     - hold target 7 ticks after the mode change, first load HOLD_STEP + 1
+       ticks after it, one LSB per load towards ``dac(avg)``, HOLDOVER, FREQ
+       from i = avg at the end
+   * - ``dd_srv_hold_exit``
+     - HOLD bit cleared or REF back during a ramp and before the hold target,
+       updates sent meanwhile
+     - HOLD kept and updates dropped until the word reaches the target, then
+       FREQ from i = avg
+   * - ``dd_srv_search``
+     - search pulses for each loop with both polarities and signs of SEARCH,
+       long pulses, pulses behind a running and a waiting update, before a
+       mode change, in PHASE, HOLD and OFF, SEARCH of 0x7FFF and 0x8000
+     - one step per rising edge, 15 ticks from the pulse, one deep, dropped
+       by a mode change, ignored outside FREQ, i clamped at both limits
+   * - ``dd_srv_slew``
+     - SP_M targets forward, back across 0, N/2 away and above N, redirects,
+       SLEW of 0 and above N, SP_M and SLEW changed during an update, HOLD and
+       OFF, N from 2^10 to 2^16
+     - sp_m per update, SHIFT_DONE, no move in HOLD or on a dropped update,
+       target followed in OFF
+   * - ``dd_srv_pol``
+     - POL 0 and 1 on FREQ, PHASE and search updates of each loop
+     - signs of every term
+   * - ``dd_srv_latency``
+     - one HELPER and one MAIN update per 200 ticks in either order, AUX
+       requests in half the ticks, loops in FREQ and then locked
+     - the latencies of the interface specification, below
+   * - ``dd_srv_random_*``, ``dd_srv_burst_*``, ``dd_srv_early_exit``
+     - random updates, settings, ENABLE, HOLD, loss, search pulses, BIAS
+       strobes, SP_M and NEXP on fixed seeds; updates spaced or back to back;
+       AUX in none to 80 % of the ticks; in ``early_exit`` HOLD and REF loss
+       are cleared while a ramp runs
+     - everything above
+   * - ``dd_srv_reset``
+     - random sequence with the reset falling inside a tick, also during
+       updates and ramps, and released after two or more edges
+     - reset values while the reset is asserted and the first BIAS load after
+       it
+   * - ``dd_srv_randinit``, ``dd_srv_randinit_mac``
+     - random initial state of ``kfl_dd_srv`` or ``kfl_dd_mac``, then resets
+     - as above; the test fails when no random state is seen before the first
+       reset
+
+The latencies below, from the tick in which the servo takes an update or the
+search pulse rises to its DAC strobe, were measured by ``make test`` in
+``dd_srv_latency`` and ``dd_srv_search``. The shared figures are the largest
+seen, with the other loop and AUX on the mac.
+
+.. list-table::
+   :header-rows: 1
+
+   * - work
+     - HELPER, free and shared (ticks)
+     - MAIN, free and shared (ticks)
+   * - FREQ update
+     - 27, 50
+     - 27, 70
+   * - PHASE update
+     - 44, 84
+     - 44, 88
+   * - search step
+     - 15
+     - 15
+
+Where the specification leaves a point open, the design was seen to take one
+reading throughout, and the testbench accepts only that one. A ramp step that
+finds the word already at the target loads nothing. SLEWING is registered, so
+it follows sp_m and the target one tick late. A BIAS load that falls in the
+tick in which the loop leaves OFF (the first tick after reset with ENABLE
+already 1, or a BIAS strobe in the tick in which ENABLE takes effect) does not
+happen. Neither case can occur behind the register block, which resets ENABLE
+and cannot present both in one tick. The model drops a search pulse that
+rises in the tick of a response that changes the mode, a case that the random
+runs did not reach. AVG_SAT stays 0 in every test, because an average step
+always lies between avg and i and so never clamps. Not covered here: NEXP
+outside 10 to 16, which the register block refuses, and updates while REF is
+lost, which the detector does not send.
+
+The testbench also builds in Verilator with ``--timing --assert``. There the
+MAIN instance of the servo's own assertions (``request_held``,
+``mode_between_updates``, ``word_with_load`` and ``load_after_update``) stops
+every test within the first few updates, while the simulator reports none of
+them on the same stimulus. Built with ``SYNTHESIS`` defined, which leaves those
+assertions out, every test passes in Verilator, so the outputs agree with the
+model tick by tick there as well. Coverage runs of ``tb_dd_srv`` stop at the
+same points until this is resolved.
