@@ -13,11 +13,98 @@ interface specification.
 Principle
 ---------
 
+Each input clock of frequency f (up to 156.25 MHz) is sampled by a helper
+clock at f·N/(N+1), with N = 2^NEXP and NEXP from 10 to 16 (14 by default).
+The sampled signal is a square wave at the beat frequency f/(N+1), whose
+period is N helper cycles when the helper sits at its nominal offset. A delay
+Δt of an input clock moves its beat edge by Δt·f·N helper cycles, so one
+helper cycle of beat time, the tag unit, stands for T/N of input time (0.49 ps
+at 125 MHz and N = 2^14). A free-running 20-bit helper-cycle counter stamps
+each beat edge, and the difference of two channels' stamps modulo N is their
+phase difference in tag units.
+
+Channel 0 is REF, the clock to follow or to measure against. Channel 1 is FB,
+the local oscillator fed back. Channels 2 and up (``CFG.NumCh`` is 2 to 4, 3
+by default) are AUX and are measured against REF only. The HELPER loop steers
+the helper clock's oscillator (``dac_h_word_o``) so that REF's beat edge sits
+at the setpoint SP_H, and the MAIN loop steers the local oscillator
+(``dac_m_word_o``) so that FB's beat edge sits at sp_m from REF's.
+
 Clocks and resets
 -----------------
 
+The block has two clock domains that are asynchronous to each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - domain
+     - clock
+     - timed at
+     - holds
+   * - helper
+     - ``clk_dmtd_i``
+     - 200 MHz
+     - mixers, deglitchers, tag counter, loss-of-signal timers, the helper
+       side of the crossings
+   * - system
+     - ``clk_i``
+     - 425 MHz
+     - APB registers, phase detector, servo, shared arithmetic, DAC outputs
+
+Each domain has its own asynchronous active-low reset (``rst_dmtd_ni``,
+``rst_ni``), synchronized inside its domain by ``kfl_rst_sync``. The input
+clocks ``dd_clk_i`` are never used as clocks. Each enters a three-stage
+``kfl_sync`` in the helper domain whose first flop is the mixer. Stamps cross
+to the system domain through one four-phase handshake per channel, the
+helper-domain settings cross the other way through one more, and the
+loss-of-signal levels and the "helper domain ready" level cross through
+``kfl_sync``. Nothing else crosses. The interface specification gives what a
+reset of each domain alone does.
+
 Units
 -----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - domain
+     - job
+   * - ``kfl_dd_hctl``
+     - helper
+     - settings latch, tagging enable, 20-bit tag counter, ready level
+   * - ``kfl_dd_tag``
+     - helper
+     - one per channel: mixer synchronizer, deglitcher, stamp and its flags,
+       loss-of-signal timer
+   * - ``kfl_dd_cdc``
+     - both
+     - four-phase handshake, one per channel for stamps and one for the
+       settings bundle
+   * - ``kfl_dd_pd``
+     - system
+     - stamp order, wrapped phase and period errors, pairing with REF, AUX
+       block averages, watchdog, loss indications
+   * - ``kfl_dd_srv``
+     - system
+     - HELPER and MAIN loops: modes, lock detectors, holdover, search,
+       setpoint slew, DAC words
+   * - ``kfl_dd_mac``
+     - system
+     - the one multiplier (``kfl_mul``) and the one 48-bit adder, one
+       micro-sequenced update at a time
+   * - ``kfl_dd_reg``
+     - system
+     - APB4 slave, settings, status, counters, interrupts
+   * - ``kfl_dd_top``
+     - both
+     - connects the units by name
+
+``kfl_dd_pkg`` holds the configuration struct ``kfl_dd_cfg_t``, the settings,
+stamp, update, request and response structs, and the register-bus types.
+Every unit takes ``parameter kfl_dd_cfg_t CFG`` and its struct types as type
+parameters.
 
 Helper-domain control
 ---------------------
