@@ -1,12 +1,20 @@
-# Khojak-FLL
+# Khojak
 
-Khojak-FLL is the interrogation and frequency-lock controller of a pulsed CPT
-Ramsey atomic clock. It sequences the Ramsey cycle to a sixteenth of a clock
-tick, reads the photodetector ADC, demodulates a clock and a laser lock-in
-channel, runs a PI servo with a drift integrator on one shared microcoded ALU
-(one 18x24 multiplier, one 48-bit adder), writes two 48-bit synthesizer words,
-keeps a 64-bit time of day with a 1PPS output, and is programmed over APB4.
-It targets ASAP7 at one clock of 425 MHz.
+This repository holds two blocks of a chip-scale atomic clock and time-transfer
+controller, each usable alone, for ASAP7. Khojak-FLL is the interrogation and
+frequency-lock controller of a pulsed CPT Ramsey atomic clock, released here as
+1.0. The DDMTD block is a digital dual mixer time difference phase detector
+with two servo loops, for sub-nanosecond time transfer over fiber. The blocks
+share only the library wrappers `kfl_sync`, `kfl_rst_sync` and `kfl_mul`.
+
+## Khojak-FLL 1.0
+
+Khojak-FLL sequences the Ramsey cycle to a sixteenth of a clock tick, reads the
+photodetector ADC, demodulates a clock and a laser lock-in channel, runs a PI
+servo with a drift integrator on one shared microcoded ALU (one 18x24
+multiplier, one 48-bit adder), writes two 48-bit synthesizer words, keeps a
+64-bit time of day with a 1PPS output, and is programmed over APB4. It runs on
+one clock of 425 MHz.
 
 ```
               APB4 --> kfl_reg -- staging, commit, status, irq --> irq_o
@@ -25,7 +33,7 @@ It targets ASAP7 at one clock of 425 MHz.
                                                    kfl_tod --> pps_o, pps_fine_o
 ```
 
-## Features
+### Features
 
 - Five-phase Ramsey cycle (guard, pump, dark, detect, dead) with 24.4
   durations and exact sixteenth-of-a-tick edge placement through an external
@@ -48,34 +56,94 @@ It targets ASAP7 at one clock of 425 MHz.
 - APB4 registers with staging, checked commit and six interrupts. The C
   register header is `sw/kfl_regs.h`.
 
-The block is specified in two documents: the design specification
-(`doc/design.rst`) and the interface specification (`doc/interface.rst`), which
-gives the ports, protocols and registers. The design review
-(`doc/design_review.rst`) holds the review of the plan, and the test plan
-(`doc/test_plan.rst`) lists the tests and cover points.
+The block is specified in two documents: the Khojak-FLL design specification
+(`doc/design.rst`) and the Khojak-FLL interface specification
+(`doc/interface.rst`), which gives the ports, protocols and registers. Its top
+is `kfl_top`, its file list `rtl/kfl.f`, its constraints `syn/kfl.sdc` and its
+layout settings `pnr/config.mk`.
+
+
+## DDMTD phase detector and servo
+
+The DDMTD block samples each input clock (up to 156.25 MHz) with a helper
+clock at f·N/(N+1), N = 2^10 to 2^16, stamps the rising beat edges with a
+20-bit helper-cycle counter, and turns the stamps into phase and frequency
+errors in tag units of T/N (0.49 ps at 125 MHz and N = 2^14). A HELPER loop
+steers the helper oscillator onto REF, and a MAIN loop phase-locks the local
+oscillator (FB) to REF at a programmable setpoint. It has two clock domains,
+the helper clock (timed at 200 MHz) and the system clock (425 MHz).
+
+```
+               helper domain (clk_dmtd_i)        |  system domain (clk_i)
+                                                 |
+ dd_clk_i[n] --> kfl_dd_tag --- stamp ---> kfl_dd_cdc --> kfl_dd_pd -- REF/FB updates --> kfl_dd_srv --> dac_h_*, dac_m_*
+  (one per       mixer, deglitcher,      (four-phase  |   order, wrap, errors,               | HELPER, MAIN loops
+   channel)      LOS timer                handshake)  |   AUX averages, watchdog            | requests, responses
+                     ^                                |        | AUX sums                   v
+                 kfl_dd_hctl <----- settings ---- kfl_dd_cdc <-+------ kfl_dd_reg <-- APB4   kfl_dd_mac
+                 tag counter,        bundle           |        |        irq_o                 (one 18x24 multiplier,
+                 tagging enable                       |        +-------------------------->   one 48-bit adder)
+                     LOS and "helper ready" levels ---+--> kfl_sync
+```
+
+### Features
+
+- Two to four channels (`NumCh`, 3 by default): REF, FB and AUX, each with a
+  three-stage mixer synchronizer and a deglitcher that stamps the centroid of
+  the glitch region, abandons a window after N/4 cycles and flags the next
+  stamp.
+- Loss of signal after `LOS_BEATS`·N helper cycles, gap, glitch and overrun
+  flags on each stamp, and a stamp after a gap used only as a previous stamp.
+- Four-phase crossings for stamps and for the helper-domain settings, which
+  are sent again after a reset of the helper domain alone.
+- Helper and main phase and 20-bit period errors, AUX block averages of 2^A
+  samples unwrapped against the first of each block, and a system-domain
+  watchdog that treats a stopped helper clock as a helper-domain reset.
+- Two loops with OFF, FREQ, PHASE and HOLD, frequency pre-lock, a capture
+  range search, PI with saturation and conditional integration, lock
+  detectors, holdover on an averaged integrator with a one-LSB-per-step ramp,
+  and a slewed MAIN setpoint.
+- One shared multiply-add unit, one update at a time, at most 88 ticks from an
+  update to its DAC strobe.
+- APB4 registers with nine interrupts. The C register header is
+  `sw/kfl_dd_regs.h`.
+
+The block is specified in the Khojak DDMTD design specification
+(`doc/ddmtd_design.rst`) and the Khojak DDMTD interface specification
+(`doc/ddmtd_interface.rst`). Its top is `kfl_dd_top`, its file list
+`rtl/kfl_dd.f`, its constraints `syn/kfl_dd.sdc` and its layout settings
+`pnr/kfl_dd.mk`.
+
+The design review of both plans, with the test that covers each finding, is
+in `doc/design_review.rst`, and the test plan of both blocks in
+`doc/test_plan.rst`.
 
 ## Building and testing
 
 `make ci` runs what CI runs. `bash .ci/run` installs what it needs first and
-then calls `make ci`.
+then calls `make ci`. Targets that build one block take `BLOCK=kfl` (the
+default) or `BLOCK=dd`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` in the simulator |
-| `make formal` | SymbiYosys proofs of the sequencer's ordering and the shadow registers (`formal/`) |
+| `make lint` | Verilator `-Wall` and slang on the shipped build of each block |
+| `make elab` | synthesis reads each whole block and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` (the DDMTD block's lists are `dd_*.list`) in the simulator |
+| `make formal` | SymbiYosys proofs of both blocks (`formal/`) |
 | `make mutants` | the mutation rows of the units whose own tests pass (`dv/mutants/`) |
-| `make coverage` | line and branch coverage in Verilator and the test plan's cover points |
-| `make synth` | synthesis for ASAP7 at 425 MHz: area, multiplier count, setup slack |
-| `make release` | synthesis, place and route of the whole block at full size, layout checks at both corners, equivalence of both netlists, netlist tests and the reset check |
+| `make coverage` | line and branch coverage of Khojak-FLL in Verilator and the test plan's cover points |
+| `make synth` | synthesis of one block for ASAP7: area, multiplier count, setup slack |
+| `make release` | synthesis, place and route of one block at full size, layout checks at both corners, equivalence of both netlists, netlist tests and the reset check |
 
 The team's tools, and which one runs each step, are described in `tools/`.
 
 ## Measured results
 
-Figures from the last runs before this release of the repository. Simulation
-figures are printed by the tests as `METRIC` lines.
+Figures from the last runs before this release of the repository (`make ci`
+and `make release` of each block). Simulation figures are printed by the tests
+as `METRIC` lines.
+
+### Khojak-FLL 1.0
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -94,12 +162,42 @@ figures are printed by the tests as `METRIC` lines.
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release` |
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `reg_reset`, `commit_boundary` and the reset check pass | `make release` |
 | ALU routine latencies (grant to done) | within the budgets of the interface specification | WORD 17, CLK_WIN 15, LAS_WIN 8, SERVO 75, DRIFT 13, SWEEP 31, LAS_SRV 30, CHECK 124 ticks | `make test` |
-| mutation rows (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
-| proofs of sequencer ordering and shadow registers | proved | 2 unbounded proofs pass, their cover tasks reach every cover point | `make formal` |
-| line and branch coverage of the RTL | 90% each | 99.2% of lines, 97.5% of branches, 2 of each excluded with reasons | `make coverage` |
-| cover points of the test plan | every point hit | 32 of 36 hit; the other 4 are listed in `dv/cov/known_unhit.txt` with reasons | `make coverage` |
+| mutation rows M01 to M31 of Khojak-FLL (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
+| proofs of the sequencer, shadow registers, ALU grants and latencies, ADC conversion accounting and lock-in pattern records | proved | 5 unbounded proofs pass (3 by `abc pdr`, the ALU and ADC by k-induction; the ADC at two-bit codes), their cover tasks reach every cover point | `make formal` |
+| line and branch coverage of the RTL | 90% each | 99.0% of lines, 97.6% of branches, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
+| cover points of the test plan | every point hit | 33 of 36 hit; the other 3 are listed in `dv/cov/known_unhit.txt` with reasons | `make coverage` |
+| drift integrator d driven into both limits with the error reversing, D_SAT, one-G-step exit | clamps, never wraps | 5 clamps, one exact landing on the limit, checked against the servo model (`srv_d_sat`) | `make test` |
+| every 1PPS edge across holdover entry and exit against the exact model | every edge exact | 37 edges, 0 mismatches, 6 placed where the two readings of the increment timing differ (`holdover_pps`) | `make test` |
+
+### DDMTD block
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| AUX phase stepped over one input period in 64 steps (125 MHz, N = 2^14, 3 ps rms), every 64-sample block mean | within ±2 tag units of the model and continuous across the wrap | 0 tag units from the model; at most 1.09 tag units from the ideal phase (`dd_aux_sweep_0` to `_3`) | `make test` |
+| deglitcher bias, mean stamp error over 1,000 beats per channel | within ±0.5 tag unit at 0, 2, 5 and 10 ps rms | 0.22 to 0.44 at 0 ps, -0.04 to 0.04 at 2 ps, -0.05 to 0.02 at 5 ps, -0.05 to 0.07 at 10 ps, measured from the stamp's time point (`dd_tag_bias_*`; see the known issues) | `make test` |
+| MAIN from 5 ppm with the helper exact at N = 2^14: lock, then mean phase error over 1,000 beats | within ±1 tag unit of the setpoint | lock after 128 beats, mean 0.001 tag unit, rms 3.0 (`dd_main_lock`) | `make test` |
+| phase-step response of each loop against the SciPy response | within the test's tolerance of 8 tag units | worst 1.12 (HELPER) and 1.73 (MAIN) tag units (`dd_step_helper`, `dd_step_main`) | `make test` |
+| setpoint move of half a period | no step above SLEW, MAIN locked throughout, SHIFT_DONE | largest step 8 with SLEW 8, locked, SHIFT_DONE raised (`dd_slew`) | `make test` |
+| pull-in at both edges of the capture range and beyond it on the slow side, N = 2^10, 2^14, 2^16 | lock | all 9 lock, within 51 to 103 beats (`dd_pull_in_*`) | `make test` |
+| REF lost soon after lock with a large P term | HOLD within LOS_BEATS·N cycles, no DAC step above 1 LSB, relock | HOLD after 4,101 helper cycles with an LOS time of 4,096, largest step 1 LSB, relock in 24 beats (`dd_ref_loss`); REF back during the ramp: largest step 1 LSB (`dd_ref_back_mid_ramp`) | `make test` |
+| helper clock stopped | HOLD and HELPER_LOST within WD_TICKS | HELPER_LOST 20,932 ticks after the last stamp with WD_TICKS 20,909 and 2 ticks of stated latency (`dd_helper_stop`) | `make test` |
+| update to DAC strobe, shared unit free / busy | under 200 ticks | FREQ 27 / 51, PHASE 44 / 85 ticks (`dd_srv_*`) | `make test` |
+| standard-cell area after synthesis | under 5,000 µm² | 2,486 µm² | `make synth BLOCK=dd` |
+| multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=dd` |
+| worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +122.9 ps | `make synth BLOCK=dd` |
+| layout of the whole block (21,949 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=dd` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +109.0 ps / +88.2 ps | `make release BLOCK=dd` |
+| setup / hold worst slack after routing, fast corner | >= 0 | +377.6 ps / +15.8 ps | `make release BLOCK=dd` |
+| `dd_clk_i` pin to mixer flop, spread across channels | under 20 ps at each corner | 0.1 ps (15.9 to 19.1 ps) slow, 0.1 ps (8.5 to 9.0 ps) fast | `make release BLOCK=dd` |
+| synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=dd` |
+| synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `dd_ctl_reg_reset`, `dd_stamps` and the reset check pass | `make release BLOCK=dd` |
+| mutation rows M32 to M61 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
+| proofs of the crossings, the deglitcher, the servo's update boundaries and the settings resend | proved | 4 unbounded `abc pdr` proofs pass, their cover tasks reach every cover point | `make formal` |
+| line and branch coverage of the block's RTL | 90% each | not measured to completion, see the known issues | none yet |
 
 ## Known issues
+
+### Khojak-FLL
 
 - The equivalence checks run with the checker's control rule off, because the
   checker finds no partner for the second reset-synchronizer stage and gives
@@ -112,10 +210,10 @@ figures are printed by the tests as `METRIC` lines.
   `syn_late` forces late words and checks the skipped load, the discarded
   cycle and SEQ_FAULT.
 - STATUS.AC_SAT and AL_SAT can never be set in an accepted configuration (the
-  largest lock-in sums stay below 2^35), and no test drives the drift
-  integrator d to its limit (it needs over 4,000 updates at the largest
-  error), so D_SAT is never seen set. Their cover points and SEQ_FAULT's are
-  the four unhit points of the coverage figure above.
+  largest lock-in sums stay below 2^35). Their cover points and SEQ_FAULT's
+  are the three unhit points of the coverage figure above. D_SAT is reached
+  only by the servo's own testbench (`srv_d_sat`), because from the plant the
+  drift integrator needs about 2^22 patterns at the largest error.
 - Synthesis aims at 92% of the period, because the slack report that signs
   it off times wires by fan-out with an ideal clock and is slower than the
   estimate that synthesis builds against. The layout closes at the full
@@ -126,14 +224,67 @@ figures are printed by the tests as `METRIC` lines.
 - Coverage runs shorten the longest tests (the lengths and reasons are in
   `dv/cov/overrides.txt`), because Verilator runs the design about ten times
   slower than the simulator.
-- The ADC master formal proof is not part of `make formal`. A trial proof of
-  "SCK only during a readout" gave no answer in 420 s; the property is
-  checked as an assertion in every simulation.
+- The ADC master is proved at two-bit codes and 4-bit interval counters, with
+  one legal configuration held for the whole run and the sequencer replaced
+  by free phases that follow the commit rules, so configuration changes at
+  apply are not covered by that proof. The ALU and ADC proofs are
+  k-induction proofs, because `abc pdr` had not decided them after 600 s.
 - Cases that only a configuration refused by CHECK can produce are flagged
   by assertions rather than handled: an ALU routine still running when its
   pattern's mode changes, the guard-slot load falling between LAS_SRV's word
   writes, and a readout ending in the tick another conversion times out.
-- `holdover_pps` passes under both readings of when a new time increment is
-  first used, so it cannot tell them apart. `unlock_hold` drives the error
-  open loop rather than through a closed-loop line step.
+- `holdover_pps` separates the specified use of a new time increment from
+  the use one tick later, shown on a copy of the time-of-day unit with the
+  later reading. No one-line change uses the increment one tick earlier, so
+  the earlier reading is separated only in the testbench's model.
 - The laser tests keep the clock loop in ACQUIRE.
+
+### DDMTD block
+
+- Coverage of the block does not run yet. Verilator 5.052 fails some
+  concurrent assertions that the simulator passes, in the second loop instance
+  of `kfl_dd_srv` (`word_with_load`, which only restates that the word and
+  its strobe are written together) and in `kfl_dd_cdc` in the two-clock
+  tagger testbench, so those coverage runs stop early. A partial run reached
+  75.3% of lines, 78.7% of branches and 5 of 61 cover points in 57 minutes
+  (`python3 dv/coverage.py --block dd`), so it is not part of `make coverage`.
+  Builds of the same testbenches without assertions pass every test in
+  Verilator.
+- The deglitcher bias is measured from the time a stamp stands for, half a
+  tag unit before the sample that closes a clean edge, as the design
+  specification defines it. Measured from the true edge, the means are 0.45 to
+  0.57 tag units at 2 to 10 ps rms (above 0.5 on some channels) and 0.72 to
+  0.94 at 0 ps. The half unit is common to every channel and cancels in every
+  phase and period.
+- The layout spread of the `dd_clk_i` paths is static timing without on-chip
+  variation, and nothing but the 400 ps maximum delay constrains it.
+- Metastability is not modelled in simulation or in the proofs. The crossing
+  bounds of the interface specification count one extra cycle per
+  synchronizer, and each reset must last at least three periods of the other
+  domain's clock.
+- Equivalence runs with the control rule off, as for Khojak-FLL, so the
+  crossings between the two clocks are not checked by equivalence.
+- The settings resend after a helper-domain reset is proved in two parts (the
+  register file's side, and the crossing with the helper-domain latch), joined
+  by argument. The deglitcher is proved at N = 16 and 32, without its LOS
+  timer.
+- A ramped HOLD drops loop updates until the word reaches the hold target, up
+  to the distance times HOLD_STEP ticks (about 2.6 ms for a 2,560 LSB ramp at
+  the default step). A frozen HELPER HOLD and a loss of lock return to FREQ
+  with i kept, so the first FREQ update drops the last P term in one step. A
+  HELPER in FREQ with REF absent searches until its integrator reaches a
+  limit.
+- The MAIN acceptance run (`dd_main_lock`) takes the helper clock as exact
+  (HELPER_EXT with HELPER off) rather than from a locked HELPER loop. Both
+  loops locking together is run in `dd_helper_reset` and the pull-in tests,
+  without the 1,000-beat mean.
+- H_AVG_SAT and M_AVG_SAT can never be set, because an average step always
+  lands between the average and i. Mutation rows M33 (the crossing's data word
+  after a destination reset, never read while valid is 0) and M55 (that
+  saturation bit moved to the other loop) are waived for these reasons.
+- The overrun and glitch counters count stamps that carry a flag, not single
+  events. A loop update that finds its queue full, and a third AUX sample
+  while two wait, are dropped without a count, which cannot happen while
+  updates are shorter than a beat. WD_TICKS must exceed the LOS time plus one
+  beat period, or the watchdog fires on a channel that is only losing its
+  signal.
