@@ -601,10 +601,39 @@ module kfl_dd_srv
       end
     end
 
+    // The history of each property is kept in registers of its own, and the
+    // properties read the arrays directly, because Verilator 5.052 samples
+    // the local nets of the second generate instance at the wrong time.
+    kfl_dd_mop_e past_op_q;
+    logic [FreqW-1:0] past_err_q;
+    logic [IntW-1:0] past_integ_q;
+    logic [IntW-1:0] past_avg_q;
+    kfl_dd_mode_e past_mode_q;
+    logic [DacW-1:0] past_word_q;
+    logic past_idle_q;
+    logic past_update_done_q;
+    logic [DacW-1:0] past_rsp_dac_q;
+    logic past_hold_allowed_q;
+    logic past_hold_settled_q;
+
+    always_ff @(posedge clk_i) begin
+      past_op_q <= op_now;
+      past_err_q <= err_now;
+      past_integ_q <= integ_now;
+      past_avg_q <= avg_now;
+      past_mode_q <= mode_now;
+      past_word_q <= word_now;
+      past_idle_q <= idle_now;
+      past_update_done_q <= update_done;
+      past_rsp_dac_q <= mac_rsp_i.dac;
+      past_hold_allowed_q <= hold_allowed;
+      past_hold_settled_q <= g_loop[l].hold_settled;
+    end
+
     request_held :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        mac_req_valid_o[l] && !mac_req_ready_i[l] |=> mac_req_valid_o[l] && $stable(op_now)
-        && $stable(err_now) && $stable(integ_now) && $stable(avg_now));
+        mac_req_valid_o[l] && !mac_req_ready_i[l] |=> mac_req_valid_o[l] && (op_q[l] == past_op_q)
+        && (err_q[l] == past_err_q) && (integ_q[l] == past_integ_q) && (avg_q[l] == past_avg_q));
 
     one_request_per_loop :
     assert property (@(posedge clk_i) disable iff (reset_active)
@@ -616,7 +645,7 @@ module kfl_dd_srv
 
     mode_between_updates :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        job_q[l] != JobIdle && !done[l] |=> $stable(mode_now));
+        job_q[l] != JobIdle && !done[l] |=> (mode_q[l] == past_mode_q));
 
     locked_in_phase :
     assert property (@(posedge clk_i) disable iff (reset_active)
@@ -625,7 +654,7 @@ module kfl_dd_srv
     hold_one_lsb :
     assert property (@(posedge clk_i) disable iff (reset_active)
         load_q[l] && mode_q[l] == LOOP_HOLD |->
-        (word_now == $past(word_now) + 1'b1) || (word_now == $past(word_now) - 1'b1));
+        (word_q[l] == past_word_q + 1'b1) || (word_q[l] == past_word_q - 1'b1));
 
     hold_step_spacing :
     assert property (@(posedge clk_i) disable iff (reset_active)
@@ -634,7 +663,7 @@ module kfl_dd_srv
     hold_towards_target :
     assert property (@(posedge clk_i) disable iff (reset_active)
         load_q[l] && mode_q[l] == LOOP_HOLD |-> target_valid_q[l] &&
-        ((word_now > $past(word_now)) == (target_q[l] > $past(word_now))));
+        ((word_q[l] > past_word_q) == (target_q[l] > past_word_q)));
 
     load_single_tick :
     assert property (@(posedge clk_i) disable iff (reset_active)
@@ -652,32 +681,32 @@ module kfl_dd_srv
     // only FREQ and PHASE swap at a response, every other change comes between updates
     change_at_response :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        done[l] |=> $stable(mode_now) || ($past(mode_now) == LOOP_FREQ && mode_now == LOOP_PHASE)
-        || ($past(mode_now) == LOOP_PHASE && mode_now == LOOP_FREQ));
+        done[l] |=> (mode_q[l] == past_mode_q) || (past_mode_q == LOOP_FREQ && mode_q[l] == LOOP_PHASE)
+        || (past_mode_q == LOOP_PHASE && mode_q[l] == LOOP_FREQ));
 
     load_at_boundary :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        load_q[l] |-> $past(idle_now) || $past(update_done));
+        load_q[l] |-> past_idle_q || past_update_done_q);
 
     word_with_load :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        $changed(word_now) |-> load_q[l]);
+        (word_q[l] != past_word_q) |-> load_q[l]);
 
     load_after_update :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        update_done |=> load_q[l] && word_now == $past(mac_rsp_i.dac));
+        (done[l] && op_q[l] != MOP_HOLD) |=> load_q[l] && word_q[l] == past_rsp_dac_q);
 
     hold_entry :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        mode_now == LOOP_HOLD && $past(mode_now) != LOOP_HOLD |-> $past(hold_allowed));
+        mode_q[l] == LOOP_HOLD && past_mode_q != LOOP_HOLD |-> past_hold_allowed_q);
 
     hold_request_after_ramp_entry :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        mac_req_valid_o[l] && op_now == MOP_HOLD |-> mode_now == LOOP_HOLD && ramp_q[l]);
+        mac_req_valid_o[l] && op_q[l] == MOP_HOLD |-> mode_q[l] == LOOP_HOLD && ramp_q[l]);
 
     hold_left_at_target :
     assert property (@(posedge clk_i) disable iff (reset_active)
-        mode_now == LOOP_FREQ && $past(mode_now) == LOOP_HOLD |-> $past(g_loop[l].hold_settled));
+        mode_q[l] == LOOP_FREQ && past_mode_q == LOOP_HOLD |-> past_hold_settled_q);
   end
 
   kfl_dd_mode_e main_mode;
