@@ -241,15 +241,15 @@ as `METRIC` lines.
 
 ### DDMTD block
 
-- Coverage of the block does not run yet. Verilator 5.052 fails some
-  concurrent assertions that the simulator passes, in the second loop instance
-  of `kfl_dd_srv` (`word_with_load`, which only restates that the word and
-  its strobe are written together) and in `kfl_dd_cdc` in the two-clock
-  tagger testbench, so those coverage runs stop early. A partial run reached
-  75.3% of lines, 78.7% of branches and 5 of 61 cover points in 57 minutes
-  (`python3 dv/coverage.py --block dd`), so it is not part of `make coverage`.
-  Builds of the same testbenches without assertions pass every test in
-  Verilator.
+- Coverage of the block is not measured to completion, so it is not part of
+  `make coverage`. Verilator 5.052 judged some concurrent assertions that the
+  simulator passes as failed. In `kfl_dd_srv` it sampled the local nets of the
+  second loop instance at the wrong time, which is worked around by keeping
+  each property's history in registers of its own. In `kfl_dd_cdc` it still
+  fails structural properties (`a_ack_follows_req`, which restates a register
+  copy) in a few tagger testbench runs. A partial run before the servo
+  workaround, whose failing runs stopped early, reached 75.3% of lines, 78.7%
+  of branches and 5 of 61 cover points (`python3 dv/coverage.py --block dd`).
 - The deglitcher bias is measured from the time a stamp stands for, half a
   tag unit before the sample that closes a clean edge, as the design
   specification defines it. Measured from the true edge, the means are 0.45 to
