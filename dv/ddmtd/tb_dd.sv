@@ -1255,22 +1255,18 @@ module tb_dd;
     blank[ch] = 1'b0;
   endtask
 
-  // REF lost soon after lock with a large P term, then restored
-  task automatic test_ref_loss();
+  // MAIN locked with HOLD_EN and a large P gain, up to the REF stamp after which REF goes quiet
+  task automatic lock_main_before_ref_loss(input int hold_step, output bit locked,
+                                           output longint lost_edge);
     int lock_beats;
     longint setpoint;
-    longint lost_edge;
-    longint hold_edge;
-    longint previous_poll;
-    logic [31:0] status;
-    logic [31:0] value;
-    int largest;
-    int polls;
+    locked = 1'b0;
+    lost_edge = -1;
     setpoint = beat_cycles() / 4 + 44;
     default_loop(1, 0.5);
     loop_cfg[1].kp = 0.9 / 0.5;
     loop_cfg[1].avg_shift = 12;
-    loop_cfg[1].hold_step = 50;
+    loop_cfg[1].hold_step = hold_step;
     set_plant(0.5, 0.5);
     fb_osc.set_offset(5.0e-6);
     set_tag_cfg(4'b0011, nexp, glitch, los_beats);
@@ -1283,7 +1279,8 @@ module tb_dd;
     start_tagging();
     reg_write(LoopBase[1] + LoopCtrl, 32'h1);
     wait_locked(1, 600, lock_beats);
-    if (lock_beats < 0) begin
+    locked = lock_beats >= 0;
+    if (!locked) begin
       fail("MAIN did not lock before the REF loss");
       return;
     end
@@ -1293,6 +1290,21 @@ module tb_dd;
     main_loads.delete();
     wait (last_ref_edge > helper_edges - 2);
     lost_edge = last_ref_edge;
+  endtask
+
+  // REF lost soon after lock with a large P term, then restored
+  task automatic test_ref_loss();
+    int lock_beats;
+    bit locked;
+    longint lost_edge;
+    longint hold_edge;
+    longint previous_poll;
+    logic [31:0] status;
+    logic [31:0] value;
+    int largest;
+    int polls;
+    lock_main_before_ref_loss(50, locked, lost_edge);
+    if (!locked) return;
     blank[ChRef] = 1'b1;
     previous_poll = tick;
     hold_edge = -1;
@@ -1750,7 +1762,7 @@ module tb_dd;
     localparam real PhaseJump = 0.125;
     localparam longint HoldStep = 250;
     int lock_beats;
-    longint setpoint;
+    bit locked;
     longint lost_edge;
     longint los_edge;
     longint next_fb;
@@ -1773,33 +1785,8 @@ module tb_dd;
     int updates_at_back;
     int dropped;
     bit reached;
-    setpoint = beat_cycles() / 4 + 44;
-    default_loop(1, 0.5);
-    loop_cfg[1].kp = 0.9 / 0.5;
-    loop_cfg[1].avg_shift = 12;
-    loop_cfg[1].hold_step = int'(HoldStep);
-    set_plant(0.5, 0.5);
-    fb_osc.set_offset(5.0e-6);
-    set_tag_cfg(4'b0011, nexp, glitch, los_beats);
-    ctrl_value[CtrlHelperExt] = 1'b1;
-    ctrl_value[CtrlHoldEn] = 1'b1;
-    reg_write(RegCtrl, ctrl_value);
-    reg_write(RegSpM, 32'(setpoint));
-    sp_m_target = setpoint;
-    program_loop(1, 1'b0);
-    start_tagging();
-    reg_write(LoopBase[1] + LoopCtrl, 32'h1);
-    wait_locked(1, 600, lock_beats);
-    if (lock_beats < 0) begin
-      fail("MAIN did not lock before the REF loss");
-      return;
-    end
-    reg_write(RegIrqRaw, 32'h1FF);
-
-    // REF goes quiet right after one of its stamps
-    main_loads.delete();
-    wait (last_ref_edge > helper_edges - 2);
-    lost_edge = last_ref_edge;
+    lock_main_before_ref_loss(int'(HoldStep), locked, lost_edge);
+    if (!locked) return;
     los_edge = lost_edge + longint'(los_beats) * beat_cycles();
     blank[ChRef] = 1'b1;
 
