@@ -1658,7 +1658,10 @@ module tb_dd_ctl;
     wait_quiet(300, 100);
     abandoned = tagger[2].abandoned;
     high_units[2] = 100;
-    wait (tagger[2].abandoned > abandoned);
+
+    // polled at helper edges, because Verilator evaluates a wait on a class member
+    // from time 0, before the model object exists
+    while (tagger[2].abandoned <= abandoned) @(negedge clk_dmtd);
     wait_quiet(300, 100);
     high_units[2] = beat / 2;
     taken = stamps_taken[2];
@@ -2361,6 +2364,166 @@ module tb_dd_ctl;
     check_model_reg(RegIrqRaw, "after the helper reset");
   endtask
 
+  // loop corners: ENABLE cleared in PHASE, a ramped HOLD of HELPER, both loops
+  // at the mac in one beat, a MAIN search step, and the output and DAC clamps
+  task automatic wait_mode(int loop, bit [1:0] mode, int beats, string what);
+    bit [31:0] status;
+    int count;
+    count = 0;
+    do begin
+      check_beat(what);
+      rd(RegStatus, status);
+      count++;
+    end while (status[8*loop+:2] != mode && count < beats);
+    if (status[8*loop+:2] != mode) fail($sformatf("%s: %s mode %0d, expected %0d", what, loop_name(loop), status[8*loop+:2], mode));
+  endtask
+
+  task automatic wait_status_bit(int index, int beats, string what);
+    bit [31:0] status;
+    int count;
+    count = 0;
+    do begin
+      check_beat(what);
+      rd(RegStatus, status);
+      count++;
+    end while (!status[index] && count < beats);
+    if (!status[index]) fail($sformatf("%s: STATUS[%0d] not set in %0d beats", what, index, beats));
+  endtask
+
+  task automatic loop_off(int loop, string what);
+    bit [31:0] status;
+    wr((loop == 0 ? RegHBase : RegMBase) + LoopCtrl, 32'h0);
+    wait_ticks(200);
+    rd(RegStatus, status);
+    if (status[8*loop+:7] != 0) fail($sformatf("%s: STATUS 0x%08h with %s off", what, status, loop_name(loop)));
+  endtask
+
+  task automatic test_loop_corners();
+    bit [31:0] status;
+    watchdog_ticks = 900_000;
+    power_up();
+    dac_mode = DacOff;
+    status_free = 32'h0040_7F7F;
+    raw_free = 32'h6F;
+    program_tagging(4'h7, 10, 16, 4);
+    wr(RegSpH, 32'h10);
+    start_tagging();
+
+    // HELPER locks with a P term alone, and HOLD ramps its word back to BIAS
+    wr(RegHBase + LoopFreq, 32'h010F_FFFF);
+    wr(RegHBase + LoopLock, 32'h0001_FFFF);
+    wr(RegHBase + LoopUnlock, 32'h0001_FFFF);
+    wr(RegHBase + LoopKp, 32'h00FF_FFFF);
+    wr(RegHBase + LoopHold, 32'h0008_0002);
+    wr(RegHBase + LoopCtrl, 32'h1);
+    wait_raw_beats(IrqHLock, 6, "H_LOCK");
+    wr(RegHBase + LoopCtrl, 32'h3);
+    wait_ticks(2000);
+    rd(RegStatus, status);
+    if (status[1:0] != 2'd3) fail($sformatf("STATUS 0x%08h, HELPER not in HOLD", status));
+    expect_reg(RegHState + StateDac, 32'h8000, 32'hFFFF_FFFF, "H_DAC at the end of the ramp");
+
+    // out of HOLD, locked again, then ENABLE cleared in PHASE
+    wr(RegHBase + LoopCtrl, 32'h1);
+    wait_mode(0, 2'd2, 8, "HELPER back in PHASE");
+    loop_off(0, "HELPER disabled in PHASE");
+
+    // both loops in FREQ, with FB on the edge of REF and then just ahead of it
+    wr(RegCtrl, 32'h5);
+    wr(RegSlew, 32'h0);
+    wr(RegHBase + LoopKp, 32'h0);
+    wr(RegHBase + LoopFreq, 32'hFF0F_FFFF);
+    wr(RegMBase + LoopFreq, 32'hFF0F_FFFF);
+    wr(RegHBase + LoopCtrl, 32'h1);
+    wr(RegMBase + LoopCtrl, 32'h1);
+    wait_quiet(100, 300);
+    phase[1] = phase[0];
+    repeat (3) check_beat("REF and FB in one tick");
+    wait_quiet(100, 300);
+    phase[1] = phase[0] - 3;
+    repeat (3) check_beat("FB just ahead of REF");
+    wait_quiet(100, 300);
+    phase[1] = 160;
+    repeat (2) check_beat("FB back");
+    loop_off(0, "HELPER disabled in FREQ");
+
+    // MAIN searches while FB is stopped
+    wr(RegMBase + LoopSearch, 32'h0000_0010);
+    wait_quiet(300, 100);
+    set_stop(1, 1'b1);
+    wait_los(1, 4 * 1024, "FB stopped");
+    repeat (10) check_beat("MAIN searching");
+    wait_quiet(100, 300);
+    set_stop(1, 1'b0);
+    repeat (3) check_beat("FB back after the search");
+    loop_off(1, "MAIN disabled in FREQ");
+    wr(RegMBase + LoopSearch, 32'h0);
+
+    // at N = 2^16 a REF beat of 1,000 cycles gives f = -64536, so one FREQ update
+    // takes i to -2^39, and a BIAS of 0x7FFF puts the word sum at -1
+    stop_tagging();
+    program_tagging(4'h7, 16, 16, 4);
+    wr(RegHBase + LoopBias, 32'h7FFF);
+    wr(RegHBase + LoopKf, 32'h00FF_FFFF);
+    wr(RegHBase + LoopKp, 32'h00FF_FFFF);
+    wr(RegHBase + LoopFreq, 32'h020F_FFFF);
+    wr(RegCtrl, 32'h1);
+    start_tagging();
+    wr(RegHBase + LoopCtrl, 32'h1);
+    wait_status_bit(3, 6, "H_I_SAT from one FREQ update");
+    rd(RegStatus, status);
+    if (!status[6]) fail($sformatf("STATUS 0x%08h, H_DAC_SAT clear with the word sum at -1", status));
+    expect_reg(RegHState + StateDac, 32'h0, 32'hFFFF_FFFF, "H_DAC at the low clamp");
+
+    // in PHASE e_h moves by 1,000 a beat, and with Ki at 0 i stays at -2^39, so u
+    // clamps on the first update whose P is negative
+    wait_status_bit(4, 70, "H_OUT_SAT");
+    loop_off(0, "HELPER disabled after the clamps");
+
+    // MAIN with e_m = -30000 clamps u and the word on its first PHASE update
+    wr(RegCtrl, 32'h5);
+    wr(RegSpM, 32'(160 - 100 + 30000));
+    wr(RegMBase + LoopBias, 32'h7FFF);
+    wr(RegMBase + LoopKi, 32'h00FF_FFFF);
+    wr(RegMBase + LoopKp, 32'h00FF_FFFF);
+    wr(RegMBase + LoopFreq, 32'h010F_FFFF);
+    wr(RegMBase + LoopLock, 32'h0001_FFFF);
+    wr(RegMBase + LoopUnlock, 32'h0001_FFFF);
+    wr(RegMBase + LoopCtrl, 32'h1);
+    wait_status_bit(12, 8, "M_OUT_SAT");
+    rd(RegStatus, status);
+    if (!status[14]) fail($sformatf("STATUS 0x%08h, M_DAC_SAT clear at the low clamp", status));
+    if (status[9:8] != 2'd2) fail($sformatf("STATUS 0x%08h, MAIN not in PHASE", status));
+    loop_off(1, "MAIN disabled in PHASE");
+  endtask
+
+  // AUX_EXP rewritten at tick offsets around the delivery of an AUX stamp, so that
+  // some restarts find its micro-op in flight. Every block restarts before it
+  // closes, so AUX_MEAN and AUX_COUNT hold until the last write, which comes
+  // between stamps.
+  task automatic test_aux_restart();
+    longint taken;
+    longint delivery_tick;
+    watchdog_ticks = 400_000;
+    power_up();
+    program_tagging(4'h7, 10, 16, 4);
+    wr(RegAuxCfg, 32'h202);
+    start_tagging();
+    while (pd.aux_blocks < 2) check_beat("first AUX blocks");
+    for (int offset = -4; offset <= 16; offset++) begin
+      taken = stamps_taken[2];
+      wait (stamps_taken[2] > taken);
+      delivery_tick = (last_close_time[2] + 4 * helper_period - FirstRise) / Period + 1 + 3;
+      write_check(RegAuxCfg, offset % 2 == 0 ? 32'h204 : 32'h203, 4'hF, "AUX_EXP around an AUX sample",
+                  delivery_tick + offset);
+    end
+    wait_quiet(300, 100);
+    check_readback("after the restarts");
+    wr(RegAuxCfg, 32'h202);
+    repeat (10) check_beat("blocks after the restarts");
+    if (pd.aux_blocks < 4) fail($sformatf("only %0d AUX blocks", pd.aux_blocks));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -2386,6 +2549,8 @@ module tb_dd_ctl;
       "wd_enable": test_wd_enable();
       "wd_lower": test_wd_lower();
       "helper_reset_in_los": test_helper_reset_in_los();
+      "loop_corners": test_loop_corners();
+      "aux_restart": test_aux_restart();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -138,8 +138,13 @@ module tb_dd_tag;
       .q_o   ({helper_ready, los_toggle, los})
   );
 
+  // The period is set by the test's initial block at time 0. Waiting for it
+  // leaves out a rising edge at time 0, which Verilator gives before a reset
+  // that falls at time 0 can act, while the later edges keep their times.
   initial begin
     clk = 1'b0;
+    wait (sys_ps != 0);
+    #(sys_ps - sys_ps / 2);
     forever begin
       #(sys_ps / 2) clk = 1'b1;
       #(sys_ps - sys_ps / 2) clk = 1'b0;

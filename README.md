@@ -193,7 +193,7 @@ as `METRIC` lines.
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `dd_ctl_reg_reset`, `dd_stamps` and the reset check pass | `make release BLOCK=dd` |
 | mutation rows M32 to M61 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
 | proofs of the crossings, the deglitcher, the servo's update boundaries and the settings resend | proved | 4 unbounded `abc pdr` proofs pass, their cover tasks reach every cover point | `make formal` |
-| line and branch coverage of the block's RTL | 90% each | not measured to completion, see the known issues | none yet |
+| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 97.5% of lines, 98.2% of branches, 49 of 61 cover points; not yet part of `make coverage` (see the known issues) | `python3 dv/coverage.py --block dd` |
 
 ## Known issues
 
@@ -241,15 +241,14 @@ as `METRIC` lines.
 
 ### DDMTD block
 
-- Coverage of the block is not measured to completion, so it is not part of
-  `make coverage`. Verilator 5.052 judged some concurrent assertions that the
-  simulator passes as failed. In `kfl_dd_srv` it sampled the local nets of the
-  second loop instance at the wrong time, which is worked around by keeping
-  each property's history in registers of its own. In `kfl_dd_cdc` it still
-  fails structural properties (`a_ack_follows_req`, which restates a register
-  copy) in a few tagger testbench runs. A partial run before the servo
-  workaround, whose failing runs stopped early, reached 75.3% of lines, 78.7%
-  of branches and 5 of 61 cover points (`python3 dv/coverage.py --block dd`).
+- Coverage of the block does not close yet, so it is not part of `make
+  coverage`. The last run (`python3 dv/coverage.py --block dd`, 30 minutes on
+  8 cores) reached 97.5% of lines and 98.2% of branches but 49 of 61 cover
+  points. Two points (H_AVG_SAT and M_AVG_SAT, below) are listed as
+  unreachable and ten are not hit yet. Verilator 5.052 had judged some servo
+  assertions of the second loop instance as failed, because it sampled the
+  local nets of that generate instance at the wrong time; each property now
+  keeps its history in registers of its own.
 - The deglitcher bias is measured from the time a stamp stands for, half a
   tag unit before the sample that closes a clean edge, as the design
   specification defines it. Measured from the true edge, the means are 0.45 to
