@@ -275,8 +275,8 @@ as `METRIC` lines.
   limit.
 - The MAIN acceptance run (`dd_main_lock`) takes the helper clock as exact
   (HELPER_EXT with HELPER off) rather than from a locked HELPER loop. Both
-  loops locking together is run in `dd_helper_reset` and the pull-in tests,
-  without the 1,000-beat mean.
+  loops locking together is run in `dd_helper_reset`, without the 1,000-beat
+  mean.
 - H_AVG_SAT and M_AVG_SAT can never be set, because an average step always
   lands between the average and i. Mutation rows M33 (the crossing's data word
   after a destination reset, never read while valid is 0) and M55 (that
