@@ -6,7 +6,7 @@ frequency with a digital dual mixer time difference detector, and runs two
 servo loops that phase-lock a local oscillator to a recovered link clock with
 a programmable phase setpoint. It is the first companion block of Khojak-FLL
 and is used alone. It shares no state with the Khojak-FLL top level, only the
-library wrappers ``kfl_sync``, ``kfl_rst_sync`` and ``kfl_mul``. Ports,
+library units ``kfl_sync``, ``kfl_rst_sync``, ``kfl_mul`` and ``kfl_arb``. Ports,
 registers and the outcome of every collision are given in the Khojak DDMTD
 interface specification.
 
@@ -770,7 +770,7 @@ Shared arithmetic
 ``kfl_dd_mac`` holds the block's one multiplier (``kfl_mul``, 18 x 24 bits)
 and one 48-bit adder, and runs one request at a time to completion. Three
 ports request it by valid and ready with a ``kfl_dd_mac_req_t``, with fixed
-priority HELPER, MAIN, AUX. Ready is 1 for the granted port in the tick of
+priority HELPER, MAIN, AUX, decided by ``kfl_arb`` while the mac is idle. Ready is 1 for the granted port in the tick of
 the grant, which can be the response tick of the previous request. Every
 operand is captured at the grant, so the owner keeps its own state and may
 change the request once it is granted. ``rsp_valid_o`` of the port is 1 for

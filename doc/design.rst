@@ -55,7 +55,9 @@ Units
 
 ``kfl_top`` connects the units by name. ``kfl_sync`` (two-flop synchronizer),
 ``kfl_rst_sync`` (reset synchronizer) and ``kfl_mul`` (the multiplier) are
-wrappers. ``kfl_pkg`` holds the configuration struct ``kfl_cfg_t``, the request,
+wrappers. ``kfl_arb`` is the fixed-priority request arbiter that the ALU
+shares with the DDMTD block. It takes the request struct as a type parameter
+and gives ready to the lowest-numbered valid port while its enable is high. ``kfl_pkg`` holds the configuration struct ``kfl_cfg_t``, the request,
 response and record structs, the register-bus structs and the operand address
 enum. Every unit takes ``parameter kfl_cfg_t CFG`` and its request and response
 struct types as type parameters.
@@ -445,8 +447,8 @@ holdover included, never step the phase.
 Shared arithmetic
 -----------------
 
-``kfl_alu`` runs one routine at a time to completion. Requests arbitrate by
-fixed priority: WORD, CLK_WIN, LAS_WIN, the servo group (SERVO, DRIFT, SWEEP),
+``kfl_alu`` runs one routine at a time to completion. Requests arbitrate in
+``kfl_arb``, which is enabled while no routine runs, by fixed priority: WORD, CLK_WIN, LAS_WIN, the servo group (SERVO, DRIFT, SWEEP),
 LAS_SRV, CHECK. Each request is a valid/ready handshake with a
 ``kfl_alu_req_t`` (routine and four flags). The ALU asserts ready in the tick
 in which it grants, and ``done`` in the response of that port in the tick of

@@ -2,6 +2,7 @@ kfl_pkg.sv
 kfl_rst_sync.sv
 kfl_sync.sv
 kfl_mul.sv
+kfl_arb.sv
 kfl_seq.sv
 kfl_acq.sv
 kfl_lia.sv

@@ -321,32 +321,25 @@ module kfl_alu
   logic [NumReq-1:0] done_q;
 
   // arbiter
-  logic any_valid;
+  logic grant;
   logic [PortW-1:0] grant_port;
   req_t granted_req;
-  logic grant;
 
-  always_comb begin
-    any_valid   = 1'b0;
-    grant_port  = '0;
-    granted_req = req_i[0];
-    for (int i = NumReq - 1; i >= 0; i--) begin
-      if (req_valid_i[i]) begin
-        any_valid   = 1'b1;
-        grant_port  = PortW'(i);
-        granted_req = req_i[i];
-      end
-    end
-  end
-
-  assign grant = (state_q == StIdle) && any_valid;
-
-  always_comb begin
-    req_ready_o = '0;
-    if (grant) begin
-      req_ready_o[grant_port] = 1'b1;
-    end
-  end
+  kfl_arb #(
+      .NumReq   (NumReq),
+      .PortWidth(PortW),
+      .req_t    (req_t)
+  ) u_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .en_i        (state_q == StIdle),
+      .req_valid_i (req_valid_i),
+      .req_ready_o (req_ready_o),
+      .req_i       (req_i),
+      .grant_o     (grant),
+      .grant_port_o(grant_port),
+      .grant_req_o (granted_req)
+  );
 
   // sequencing
   logic align_used;
@@ -632,12 +625,6 @@ module kfl_alu
 
   grant_only_when_idle :
   assert property (@(posedge clk_i) disable iff (reset_active) (req_ready_o != '0) |-> state_q == StIdle);
-
-  grant_highest_valid :
-  assert property (@(posedge clk_i) disable iff (reset_active) (req_ready_o != '0) |-> $onehot(
-      req_ready_o
-  ) && ((req_ready_o & req_valid_i) == req_ready_o) &&
-      ((req_valid_i & (req_ready_o - 1'b1)) == '0));
 
   one_routine_in_flight :
   assert property (@(posedge clk_i) disable iff (reset_active) (state_q != StIdle) |-> req_ready_o == '0);

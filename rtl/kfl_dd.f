@@ -2,6 +2,7 @@ kfl_dd_pkg.sv
 kfl_rst_sync.sv
 kfl_sync.sv
 kfl_mul.sv
+kfl_arb.sv
 kfl_dd_cdc.sv
 kfl_dd_hctl.sv
 kfl_dd_tag.sv

@@ -1,5 +1,6 @@
 ../../rtl/kfl_pkg.sv
 ../../rtl/kfl_mul.sv
+../../rtl/kfl_arb.sv
 ../../rtl/kfl_alu.sv
 ../../rtl/kfl_srv.sv
 +define+KFL_COVER_UNIT

@@ -5,7 +5,8 @@ controller, each usable alone, for ASAP7. Khojak-FLL is the interrogation and
 frequency-lock controller of a pulsed CPT Ramsey atomic clock, released here as
 1.0. The DDMTD block is a digital dual mixer time difference phase detector
 with two servo loops, for sub-nanosecond time transfer over fiber. The blocks
-share only the library wrappers `kfl_sync`, `kfl_rst_sync` and `kfl_mul`.
+share only the library units `kfl_sync`, `kfl_rst_sync`, `kfl_mul` and
+`kfl_arb`.
 
 ## Khojak-FLL 1.0
 
