@@ -183,13 +183,13 @@ as `METRIC` lines.
 | REF lost soon after lock with a large P term | HOLD within LOS_BEATS·N cycles, no DAC step above 1 LSB, relock | HOLD after 4,101 helper cycles with an LOS time of 4,096, largest step 1 LSB, relock in 24 beats (`dd_ref_loss`); REF back during the ramp: largest step 1 LSB (`dd_ref_back_mid_ramp`) | `make test` |
 | helper clock stopped | HOLD and HELPER_LOST within WD_TICKS | HELPER_LOST 20,932 ticks after the last stamp with WD_TICKS 20,909 and 2 ticks of stated latency (`dd_helper_stop`) | `make test` |
 | update to DAC strobe, shared unit free / busy | under 200 ticks | FREQ 27 / 51, PHASE 44 / 85 ticks (`dd_srv_*`) | `make test` |
-| standard-cell area after synthesis | under 5,000 µm² | 2,486 µm² | `make synth BLOCK=dd` |
+| standard-cell area after synthesis | under 5,000 µm² | 2,484 µm² | `make synth BLOCK=dd` |
 | multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=dd` |
-| worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +122.9 ps | `make synth BLOCK=dd` |
-| layout of the whole block (21,949 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=dd` |
-| setup / hold worst slack after routing, slow corner | >= 0 | +109.0 ps / +88.2 ps | `make release BLOCK=dd` |
+| worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +138.2 ps | `make synth BLOCK=dd` |
+| layout of the whole block (21,647 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=dd` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +157.1 ps / +83.7 ps | `make release BLOCK=dd` |
 | setup / hold worst slack after routing, fast corner | >= 0 | +377.6 ps / +15.8 ps | `make release BLOCK=dd` |
-| `dd_clk_i` pin to mixer flop, spread across channels | under 20 ps at each corner | 0.1 ps (15.9 to 19.1 ps) slow, 0.1 ps (8.5 to 9.0 ps) fast | `make release BLOCK=dd` |
+| `dd_clk_i` pin to mixer flop, spread across channels | under 20 ps at each corner | 0.0 ps (15.9 to 19.0 ps) slow, 0.0 ps (8.5 to 9.0 ps) fast | `make release BLOCK=dd` |
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=dd` |
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `dd_ctl_reg_reset`, `dd_stamps` and the reset check pass | `make release BLOCK=dd` |
 | mutation rows M32 to M61 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
