@@ -1459,14 +1459,15 @@ module tb_dd;
   endtask
 
 
-  // both loops on the helper oscillator and the FB oscillator
-  task automatic start_both(input longint setpoint);
+  // both loops programmed on the helper oscillator and the FB oscillator,
+  // tagging with both loops off
+  task automatic setup_both(input longint setpoint, input real helper_offset, input real fb_offset);
     default_loop(0, 0.5);
     default_loop(1, 0.5);
     helper_vcxo = 1'b1;
     set_plant(0.5, 0.5);
-    helper_osc.set_offset(30.0e-6);
-    fb_osc.set_offset(-20.0e-6);
+    helper_osc.set_offset(helper_offset);
+    fb_osc.set_offset(fb_offset);
     fb_osc.add_cycles(0.4);
     aux_delay_ps[ChAux] = 0.3 / f_in_hz * 1.0e12;
     ctrl_value[CtrlHoldEn] = 1'b1;
@@ -1478,6 +1479,10 @@ module tb_dd;
     program_loop(0, 1'b0);
     program_loop(1, 1'b0);
     start_tagging();
+  endtask
+
+  task automatic start_both(input longint setpoint);
+    setup_both(setpoint, 30.0e-6, -20.0e-6);
     reg_write(LoopBase[0] + LoopCtrl, 32'h1);
     reg_write(LoopBase[1] + LoopCtrl, 32'h1);
   endtask
@@ -1492,6 +1497,85 @@ module tb_dd;
                      main_beats));
     end
     beats = helper_beats + main_beats;
+  endtask
+
+  // MAIN enabled from 5 ppm once HELPER has locked from its own offset, so
+  // both the MAIN lock and the measured beats run on a locked helper
+  task automatic test_main_lock_helper(input int beats);
+    int helper_beats;
+    int main_beats;
+    real helper_offset;
+    real mean;
+    real rms;
+    bit stayed;
+    bit helper_stayed;
+    bit measuring;
+    string result;
+    logic [31:0] status;
+    logic [31:0] value;
+    longint setpoint;
+    setpoint = beat_cycles() / 4 + 44;
+    helper_offset = 0.65 / (4.0 * real'(beat_cycles()));
+    setup_both(setpoint, helper_offset, 5.0e-6);
+    reg_write(LoopBase[0] + LoopCtrl, 32'h1);
+    wait_locked(0, 600, helper_beats);
+    if (helper_beats < 0) begin
+      fail("HELPER did not declare lock within 600 beats");
+      return;
+    end
+
+    reg_write(LoopBase[1] + LoopCtrl, 32'h1);
+    wait_locked(1, 600, main_beats);
+    if (main_beats < 0) begin
+      fail("MAIN did not declare lock within 600 beats of its enable with HELPER locked");
+      return;
+    end
+    reg_read(RegIrqRaw, value);
+    if (!value[IrqHLock]) fail("H_LOCK not raised with the HELPER lock");
+    if (!value[IrqMLock]) fail("M_LOCK not raised with the MAIN lock");
+    if (value[IrqHUnlock]) fail("H_UNLOCK raised before the MAIN lock");
+    reg_write(RegIrqRaw, value);
+
+    // stamps and errors exact with both loops locked
+    for (int k = 0; k < 4; k++) begin
+      wait_helper_edges(beat_cycles());
+      wait_quiet(100, 60);
+      check_readback($sformatf("both locked, beat %0d", k));
+    end
+
+    // HELPER polled while the model's MAIN errors are averaged
+    measuring = 1'b1;
+    helper_stayed = 1'b1;
+    fork
+      begin
+        mean_main_error(beats, setpoint, mean, rms, stayed);
+        measuring = 1'b0;
+      end
+      while (measuring) begin
+        wait_helper_edges(8 * beat_cycles());
+        reg_read(RegStatus, status);
+        if (!loop_locked(status, 0)) helper_stayed = 1'b0;
+      end
+    join
+    if (!stayed) fail("MAIN left lock during the measurement");
+    if (!helper_stayed) fail("HELPER left lock during the measurement");
+    if (abs_real(mean) > 1.0) fail($sformatf("mean MAIN phase error %0.3f tag units over %0d beats", mean, beats));
+    reg_read(RegStatus, status);
+    for (int loop = 0; loop < 2; loop++) begin
+      if (loop_mode(status, loop) != LOOP_PHASE || !loop_locked(status, loop)) begin
+        fail($sformatf("%s not locked in PHASE after the measurement, STATUS 0x%08h",
+                       (loop == 1) ? "MAIN" : "HELPER", status));
+      end
+    end
+    reg_read(RegIrqRaw, value);
+    if (value[IrqHUnlock]) fail("H_UNLOCK raised after lock");
+    if (value[IrqMUnlock]) fail("M_UNLOCK raised after lock");
+    if (value[IrqLos] || value[IrqHoldover]) fail($sformatf("IRQ_RAW 0x%03h, LOS or HOLDOVER after lock", value));
+    reg_read(RegSpMNow, value);
+    if (value != setpoint) fail($sformatf("SP_M_NOW %0d, target %0d", value, setpoint));
+    result = $sformatf("helper_lock_beats=%0d main_lock_beats=%0d mean_error_tag=%0.3f rms_error_tag=%0.3f",
+                       helper_beats, main_beats, mean, rms);
+    $display("METRIC %s over %0d beats nexp=%0d helper_offset_ppm=%0.2f", result, beats, nexp, helper_offset * 1.0e6);
   endtask
 
   // helper-domain reset alone, mid-traffic, with settings other than the defaults
@@ -1957,6 +2041,12 @@ module tb_dd;
         void'($value$plusargs("BEATS=%d", beats));
         cycle_budget = longint'(beats + 800) * beat_cycles() * 4;
         test_main_lock(beats);
+      end
+      "main_lock_helper": begin
+        beats = 1000;
+        void'($value$plusargs("BEATS=%d", beats));
+        cycle_budget = longint'(beats + 1300) * beat_cycles() * 4;
+        test_main_lock_helper(beats);
       end
       "pull_in": begin
         real share;
