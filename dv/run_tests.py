@@ -12,6 +12,11 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+SHORT = ROOT / "dv" / "tests" / "short.txt"
+
+# runs of about a minute that dv/tests/short.txt leaves at full length, because
+# they run until lock
+LONG_RUNS = {"dd_pull_in_16_fast", "dd_pull_in_16_slow", "dd_pull_in_16_beyond"}
 
 
 def list_block(path):
@@ -51,6 +56,64 @@ def read_known():
     return known
 
 
+def filelist_text(path, seen):
+    # follows -F (relative to the list) and -f (relative to the working folder)
+    path = path.resolve()
+    if path in seen:
+        return ""
+    seen.add(path)
+    words = shlex.split(path.read_text(), comments=True)
+    text = ""
+    for index, word in enumerate(words):
+        previous = words[index - 1] if index else ""
+        if previous in ("-F", "-f"):
+            text += filelist_text((path.parent if previous == "-F" else ROOT) / word, seen)
+        elif not word.startswith(("-", "+")) and word.endswith((".sv", ".svh", ".v", ".vh")):
+            text += (path.parent / word).read_text()
+    return text
+
+
+def read_short(tests):
+    entries = {}
+    by_name = {test["name"]: test for test in tests}
+    lines = SHORT.read_text().splitlines() if SHORT.exists() else []
+    for number, raw in enumerate(lines, 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"(\w+)((?:\s+\+\S+)+)\s+([^+\s].*)", line)
+        if not match:
+            sys.exit(f"short.txt:{number}: expected 'name +ARG=VALUE... reason'")
+        name, args = match[1], match[2].split()
+        if name in entries:
+            sys.exit(f"short.txt:{number}: {name} is listed twice")
+        if name not in by_name:
+            sys.exit(f"short.txt:{number}: {name} is in no test list")
+
+        # a plusarg that the testbench never reads would leave the run at full length
+        text = filelist_text(ROOT / by_name[name]["filelist"], set())
+        for word in args:
+            key = word[1:].split("=", 1)[0]
+            if f'"{key}=' not in text and f'"{key}"' not in text:
+                sys.exit(f"short.txt:{number}: {name}: no plusarg {key} in its testbench")
+        entries[name] = args
+    return entries
+
+
+def with_args(args, extra):
+    # a plusarg given again replaces the list's own, because $value$plusargs
+    # takes the first match on the command line
+    result = list(args)
+    for word in extra:
+        key = word.split("=", 1)[0]
+        same = [index for index, old in enumerate(result) if old.split("=", 1)[0] == key]
+        if same:
+            result[same[0]] = word
+        else:
+            result.append(word)
+    return result
+
+
 def run(test, sim_cmd, randinit, out_dir, timeout):
     args = []
     for word in test["args"]:
@@ -87,6 +150,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--block", choices=["kfl", "dd"], help="only this block's lists")
+    parser.add_argument("--full", action="store_true", help="ignore dv/tests/short.txt")
+    parser.add_argument("--accept", action="store_true",
+                        help="only the tests of dv/tests/short.txt, at full length")
     opts = parser.parse_args()
 
     sim_cmd = os.environ.get("SIM_CMD")
@@ -94,8 +160,24 @@ def main():
     if not sim_cmd:
         sys.exit("SIM_CMD is not set (the make include in tools/ sets it)")
     tests = read_lists(set(opts.names), opts.block)
+    short = read_short(read_lists(set()))
+    if opts.accept:
+        tests = [test for test in tests if test["name"] in short]
     if not tests:
         sys.exit("no test selected")
+    wanting = [test["name"] for test in tests if any(w.startswith("randinit") for w in test["args"])]
+    if wanting and not randinit:
+        sys.exit(f"SIM_RANDINIT is not set, and {wanting[0]} needs a random initial state")
+    if not (opts.full or opts.accept):
+        for test in tests:
+            if test["name"] in short:
+                test["args"] = with_args(test["args"], short[test["name"]])
+                print(f"shortened: {test['name']} {' '.join(short[test['name']])}")
+
+    # longest first, so that the workers finish together
+    order = {name: index for index, name in enumerate(short)}
+    tests.sort(key=lambda test: -1 if test["name"] in LONG_RUNS
+               else order.get(test["name"], len(order)))
     known = read_known()
     out_dir = ROOT / opts.out
     out_dir.mkdir(parents=True, exist_ok=True)
