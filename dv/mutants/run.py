@@ -175,6 +175,15 @@ def main():
         print(f"{row['id']:5s} {row['unit']:4s} {state:17s} {row['test'] or '-':24s} {note}",
               flush=True)
 
+    # at most two waivers in each block's rows, judged on the whole table
+    for block in ("kfl", "dd"):
+        waived = [r["id"] for r in read_table() if r["waiver"].strip()
+                  and not r["waiver"].strip().startswith("equivalent")
+                  and r["unit"].startswith("dd_") == (block == "dd")]
+        if len(waived) > 2:
+            print(f"{block}: {len(waived)} waived rows ({' '.join(waived)}), at most two are allowed")
+            failing += waived
+
     print(f"mutants: {counts['run']} run, {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['does not build']} did not build, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived")
