@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reading it against the
-requirements and working concrete cases through it. A second reading later
+The specification was read against the requirements before any RTL was
+written, and concrete cases were worked through it. A second reading later
 added the cases S1 to S6. Each finding below was fixed in the specification
 before the affected unit was built. The last column names the test or run that
-covers the case; where that test does not exist yet, the row says so.
+covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -193,8 +193,9 @@ with a change to the design or its models and is covered by the test named.
 DDMTD block
 -----------
 
-The plan of the DDMTD block was reviewed in the same way before its RTL was
-written. Each finding below was fixed in the plan before the units were built.
+The specification of the DDMTD block was read in the same way before its RTL
+was written. Each finding below was fixed in the specification before the
+units were built.
 
 .. list-table::
    :header-rows: 1
