@@ -139,8 +139,8 @@ module tb_dd_tag;
   );
 
   // The period is set by the test's initial block at time 0. Waiting for it
-  // leaves out a rising edge at time 0, which Verilator gives before a reset
-  // that falls at time 0 can act, while the later edges keep their times.
+  // leaves out a rising edge at time 0, before the resets fall, while the later
+  // edges keep their times.
   initial begin
     clk = 1'b0;
     wait (sys_ps != 0);
@@ -1272,6 +1272,11 @@ module tb_dd_tag;
     end
     hset_xfer = new("settings");
     budget = 1000000;
+
+    // both resets fall after time 0, so that a random initial state is reset
+    rst_sys_n = 1'b1;
+    rst_hlp_n = 1'b1;
+    #1;
     rst_sys_n = 1'b0;
     rst_hlp_n = 1'b0;
 
