@@ -8,13 +8,15 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known, read_lists
+from run_tests import read_known, read_lists, read_shortened, with_args
 # per block: cover points, the top whose builds bind them, the list of cover
 # points no test reaches, and the file list whose sources are measured
 BLOCKS = {
@@ -28,12 +30,11 @@ COVER_TOP = BLOCKS["kfl"]["top"]
 KNOWN_UNHIT = ROOT / "dv" / "cov" / BLOCKS["kfl"]["unhit"]
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 OVERRIDES = ROOT / "dv" / "cov" / "overrides.txt"
+OMITTED = ROOT / "dv" / "cov" / "omitted.txt"
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
-LARGE_SOURCE = 2_000_000
-NO_PCH = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
-NO_INLINE_SOURCES = {"dv/tb/kfl_apb_if.sv"}
 SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".vlt")
+RUNTIME_LOCK = threading.Lock()
 
 
 def read_reasoned(path, pattern, usage):
@@ -53,36 +54,13 @@ def read_reasoned(path, pattern, usage):
     return entries
 
 
-def read_overrides(tests):
-    entries = read_reasoned(OVERRIDES, r"(\w+)((?:\s+\+\S+)+)\s+([^+\s].*)",
-                            "name +ARG=VALUE... reason")
-    by_name = {test["name"]: test for test in tests}
-    for name, (args, _) in entries.items():
-        if name not in by_name:
-            sys.exit(f"overrides.txt: {name} is in no test list")
-        # a plusarg that the testbench never reads would leave the run at full length
-        text = "".join(source.read_text() for source in
-                       filelist_sources(ROOT / by_name[name]["filelist"])
-                       if source.is_file() and source.suffix in SOURCE_SUFFIXES)
-        for word in args.split():
-            key = word[1:].split("=", 1)[0]
-            if f'"{key}=' not in text and f'"{key}"' not in text:
-                sys.exit(f"overrides.txt: {name}: no plusarg {key} in its testbench")
-    return {name: (args.split(), reason) for name, (args, reason) in entries.items()}
-
-
-def with_overrides(args, extra):
-    # a plusarg given again replaces the list's own, because $value$plusargs
-    # takes the first match on the command line
-    result = list(args)
-    for word in extra:
-        key = word.split("=", 1)[0]
-        same = [index for index, old in enumerate(result) if old.split("=", 1)[0] == key]
-        if same:
-            result[same[0]] = word
-        else:
-            result.append(word)
-    return result
+def read_omitted(tests):
+    entries = read_reasoned(OMITTED, r"(\w+)\s+(\S.*)", "name reason")
+    names = {test["name"] for test in tests}
+    for name in entries:
+        if name not in names:
+            sys.exit(f"{OMITTED.name}: {name} is in no test list")
+    return {name: reason for name, (reason,) in entries.items()}
 
 
 def read_known_unhit(names):
@@ -134,19 +112,32 @@ def read_exclusions():
 def out_of_line_copy(source, folder):
     # verilator inlines a task at every call, and every inlined nonblocking
     # assignment adds a flag that is tested at each edge. The thousands of apb
-    # calls made the loop testbench 18 times slower, so the interface tasks are
-    # compiled once, from a copy marked no_inline_task.
+    # calls made the loop testbench 18 times slower, and the DDMTD control tests
+    # inlined into one coroutine of 60 MB that took up to an hour to compile, so
+    # testbench tasks are compiled once, from a copy marked no_inline_task.
     text = source.read_text()
-    if "verilator no_inline_task" in text:
+    start = r"^[ \t]*(?:(?:virtual|static|protected|local)\s+)*task\b"
+    tasks = len(re.findall(start, text, re.M))
+    if not tasks:
         return source
-    pattern = re.compile(r"(^\s*task\s+automatic\s+\w+\s*\([^;]*\)\s*;)", re.M)
-    tasks = len(re.findall(r"^\s*task\b", text, re.M))
-    marked, count = pattern.subn(r"\1\n    /*verilator no_inline_task*/", text)
-    if count == 0 or count != tasks:
-        raise RuntimeError(f"{relative(source)}: {count} of {tasks} task headers recognised")
+    header = start + r"\s+(?:(?:automatic|static)\s+)?\w+\s*(?:\([^;]*\))?\s*;"
+    mark = "/*verilator no_inline_task*/"
+    marked, count = re.subn(f"({header})(?!\\s*{re.escape(mark)})", f"\\1\n    {mark}", text,
+                            flags=re.M)
+    found = len(re.findall(f"{header}\\s*{re.escape(mark)}", marked, re.M))
+    if found != tasks:
+        raise RuntimeError(f"{relative(source)}: {found} of {tasks} task headers recognised")
+    if not count:
+        return source
+
+    # verilator reports a task kept out of line that uses module variables
+    # (IMPURE), and a variable written by such a task and by a nonblocking
+    # assignment elsewhere (BLKANDNBLK), which it accepts from an initial block.
+    # Both are errors by default, and both are waived in the copy alone.
+    waiver = "// verilator lint_off IMPURE\n// verilator lint_off BLKANDNBLK\n"
     folder.mkdir(parents=True, exist_ok=True)
     copy = folder / source.name
-    copy.write_text(marked)
+    copy.write_text(waiver + marked)
     return copy
 
 
@@ -165,7 +156,7 @@ def build_filelist(path, folder):
             continue
         candidate = (path.parent / word).resolve()
         if word.endswith(SOURCE_SUFFIXES) and candidate.is_file():
-            if relative(str(candidate)) in NO_INLINE_SOURCES:
+            if not relative(str(candidate)).startswith("rtl/"):
                 candidate = out_of_line_copy(candidate, folder)
             word = str(candidate)
         result.append(word)
@@ -174,6 +165,24 @@ def build_filelist(path, folder):
     listing = folder / path.name
     listing.write_text("\n".join(result) + "\n")
     return listing
+
+
+def shared_runtime(step, make, obj, top, folder):
+    # every top links the same verilator run-time objects, so the first build
+    # compiles them and the others take copies, newer than their makefiles
+    classes = (obj / f"V{top}_classes.mk").read_text()
+    objects = [f"{name}.o" for name in re.findall(r"^\s+(verilated\w*) \\$", classes, re.M)]
+    with RUNTIME_LOCK:
+        if all((folder / name).exists() for name in objects):
+            for name in objects:
+                shutil.copy(folder / name, obj / name)
+            return True
+        if not step(make + objects):
+            return False
+        folder.mkdir(parents=True, exist_ok=True)
+        for name in objects:
+            shutil.copy(obj / name, folder / name)
+        return True
 
 
 def build(top, filelist, out, jobs, reuse):
@@ -193,36 +202,18 @@ def build(top, filelist, out, jobs, reuse):
     verilate = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
                 "--coverage-user", "-Wno-fatal", "--x-initial", "unique",
                 "-F", str(listing)] + extra + ["--top-module", top, "-Mdir", str(obj), "-o", "sim"]
-    steps = [verilate]
-
-    # a testbench whose tasks inline into one huge coroutine gives a single source
-    # file that takes many minutes to optimize, so that file alone is built at -O0,
-    # and precompiled headers are left out because their flags must match every file
-    def make_steps():
-        mk = f"V{top}.mk"
-        large = sorted(p.with_suffix(".o").name for p in obj.glob(f"V{top}*.cpp")
-                       if p.stat().st_size > LARGE_SOURCE)
-        result = []
-        if large:
-            result.append(["make", "-C", str(obj), "-f", mk, "-j", str(jobs),
-                           "OPT_FAST=-O0", "OPT_SLOW=-O0"] + NO_PCH + large)
-        result.append(["make", "-C", str(obj), "-f", mk, "-j", str(jobs),
-                       "OPT_FAST=-O1", "OPT_SLOW=-O0"] + NO_PCH)
-        return result
-
+    make = ["make", "-C", str(obj), "-f", f"V{top}.mk", "-j", str(jobs),
+            "OPT_FAST=-O1", "OPT_SLOW=-O0"]
     text = []
-    ok = True
-    for index in range(2):
-        for cmd in steps:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
-                                  stderr=subprocess.STDOUT, text=True)
-            text.append(" ".join(cmd) + "\n" + proc.stdout)
-            if proc.returncode != 0:
-                ok = False
-                break
-        if not ok or index == 1:
-            break
-        steps = make_steps()
+
+    def step(cmd):
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True)
+        text.append(" ".join(cmd) + "\n" + proc.stdout)
+        return proc.returncode == 0
+
+    ok = (step(verilate) and shared_runtime(step, make, obj, top, out.parent / "runtime")
+          and step(make))
     log.write_text("\n".join(text))
     ok = ok and (obj / "sim").exists()
     return top, ok, time.monotonic() - start, bool(extra)
@@ -313,11 +304,17 @@ def main():
         sys.exit(f"no test lists of block {opts.block} in dv/tests")
     known = read_known()
     exclusions = {key: reason for key, reason in read_exclusions().items() if key[0] in measured}
-    overrides = {name: entry for name, entry in read_overrides(read_lists(set())).items()
+    overrides = {name: args for name, args in read_shortened(OVERRIDES, read_lists(set())).items()
                  if name in {test["name"] for test in tests}}
+    omitted = {name: reason for name, reason in read_omitted(read_lists(set())).items()
+               if name in {test["name"] for test in tests}}
+    both = sorted(set(overrides) & set(omitted))
+    if both:
+        sys.exit(f"{' '.join(both)}: both shortened and left out of coverage")
+    tests = [test for test in tests if test["name"] not in omitted]
     for test in tests:
         if test["name"] in overrides:
-            test["args"] = with_overrides(test["args"], overrides[test["name"]][0])
+            test["args"] = with_args(test["args"], overrides[test["name"]])
     names = cover_names()
     known_unhit = read_known_unhit(names)
     failures = []
@@ -339,6 +336,8 @@ def main():
                 sys.exit(f"{test['name']}: top {test['top']} is listed with two file lists")
         built = {}
         per_build = opts.jobs
+        if not opts.reuse_builds:
+            shutil.rmtree(out / "runtime", ignore_errors=True)
 
         def finish_run(future):
             name, passed, code, seconds, data = future.result()
@@ -447,8 +446,10 @@ def main():
     report = []
     if not opts.report_only:
         report.append(f"runs merged: {len(merged_runs)} of {len(tests)}")
-        for name, (args, reason) in sorted(overrides.items()):
+        for name, args in sorted(overrides.items()):
             report.append(f"shortened: {name} {' '.join(args)}")
+    for name, reason in sorted(omitted.items()):
+        report.append(f"left out of coverage: {name} ({reason})")
     if merged_known:
         report.append(f"known failures merged: {' '.join(sorted(merged_known))}")
     for kind in ("line", "branch"):

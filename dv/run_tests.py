@@ -73,29 +73,30 @@ def filelist_text(path, seen):
     return text
 
 
-def read_short(tests):
+def read_shortened(path, tests):
+    # 'name +ARG=VALUE... reason' a line, for dv/tests/short.txt and the coverage overrides
     entries = {}
     by_name = {test["name"]: test for test in tests}
-    lines = SHORT.read_text().splitlines() if SHORT.exists() else []
+    lines = path.read_text().splitlines() if path.exists() else []
     for number, raw in enumerate(lines, 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
         match = re.fullmatch(r"(\w+)((?:\s+\+\S+)+)\s+([^+\s].*)", line)
         if not match:
-            sys.exit(f"short.txt:{number}: expected 'name +ARG=VALUE... reason'")
+            sys.exit(f"{path.name}:{number}: expected 'name +ARG=VALUE... reason'")
         name, args = match[1], match[2].split()
         if name in entries:
-            sys.exit(f"short.txt:{number}: {name} is listed twice")
+            sys.exit(f"{path.name}:{number}: {name} is listed twice")
         if name not in by_name:
-            sys.exit(f"short.txt:{number}: {name} is in no test list")
+            sys.exit(f"{path.name}:{number}: {name} is in no test list")
 
         # a plusarg that the testbench never reads would leave the run at full length
         text = filelist_text(ROOT / by_name[name]["filelist"], set())
         for word in args:
             key = word[1:].split("=", 1)[0]
             if f'"{key}=' not in text and f'"{key}"' not in text:
-                sys.exit(f"short.txt:{number}: {name}: no plusarg {key} in its testbench")
+                sys.exit(f"{path.name}:{number}: {name}: no plusarg {key} in its testbench")
         entries[name] = args
     return entries
 
@@ -160,7 +161,7 @@ def main():
     if not sim_cmd:
         sys.exit("SIM_CMD is not set (the make include in tools/ sets it)")
     tests = read_lists(set(opts.names), opts.block)
-    short = read_short(read_lists(set()))
+    short = read_shortened(SHORT, read_lists(set()))
     if opts.accept:
         tests = [test for test in tests if test["name"] in short]
     if not tests:

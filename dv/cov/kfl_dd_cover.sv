@@ -3,38 +3,37 @@ module kfl_dd_cover
 #(
     parameter int unsigned NumCh = 3
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
+    input logic                             clk_i,
+    input logic                             rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // whole buses and structs are taken, and only some fields are observed
     // settings
-    input kfl_dd_pd_cfg_t                 pd_cfg_i,
-    input kfl_dd_srv_cfg_t                srv_cfg_i,
-    input kfl_dd_hset_t                   hset_i,
-    input logic                           hset_valid_i,
-    input logic                           hset_ready_i,
+    input kfl_dd_pd_cfg_t                   pd_cfg_i,
+    input kfl_dd_srv_cfg_t                  srv_cfg_i,
+    input kfl_dd_hset_t                     hset_i,
+    input logic                             hset_valid_i,
+    input logic                             hset_ready_i,
     // stamps and levels from the helper domain
-    input logic            [   NumCh-1:0] stamp_valid_i,
-    input kfl_dd_stamp_t                  stamp_i       [NumCh],
-    input logic            [   NumCh-1:0] los_i,
-    input logic                           helper_ready_i,
+    input logic             [    NumCh-1:0] stamp_valid_i,
+    input kfl_dd_stamp_t                    stamp_i        [    NumCh],
+    input logic             [    NumCh-1:0] los_i,
+    input logic                             helper_ready_i,
     // detector, servo and mac
-    input kfl_dd_pd_stat_t                pd_stat_i,
-    input kfl_dd_srv_stat_t               srv_stat_i,
-    input kfl_dd_srv_evt_t                srv_evt_i,
-    input kfl_dd_loss_t                   loss_i,
-    input logic                           aux_done_i,
-    input logic                           tag_err_i,
-    input logic                           los_evt_i,
-    input logic            [NumMacReq-1:0] mac_req_valid_i,
-    input logic            [NumMacReq-1:0] mac_req_ready_i,
-    input kfl_dd_mac_req_t                mac_req_i     [NumMacReq],
+    input kfl_dd_pd_stat_t                  pd_stat_i,
+    input kfl_dd_srv_stat_t                 srv_stat_i,
+    input kfl_dd_srv_evt_t                  srv_evt_i,
+    input logic                             aux_done_i,
+    input logic                             tag_err_i,
+    input logic                             los_evt_i,
+    input logic             [NumMacReq-1:0] mac_req_valid_i,
+    input logic             [NumMacReq-1:0] mac_req_ready_i,
+    input kfl_dd_mac_req_t                  mac_req_i      [NumMacReq],
     // outputs
-    input logic                           irq_i,
-    input logic            [    DacW-1:0] dac_h_word_i,
-    input logic                           dac_h_load_i,
-    input logic            [    DacW-1:0] dac_m_word_i,
-    input logic                           dac_m_load_i
+    input logic                             irq_i,
+    input logic             [     DacW-1:0] dac_h_word_i,
+    input logic                             dac_h_load_i,
+    input logic             [     DacW-1:0] dac_m_word_i,
+    input logic                             dac_m_load_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -271,7 +270,6 @@ bind kfl_dd_top kfl_dd_cover #(
     .pd_stat_i      (pd_stat),
     .srv_stat_i     (srv_stat),
     .srv_evt_i      (srv_evt),
-    .loss_i         (loss),
     .aux_done_i     (aux_done),
     .tag_err_i      (tag_err),
     .los_evt_i      (los_evt),
