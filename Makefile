@@ -28,11 +28,20 @@ SYN_DIR   = $(BUILD)/syn/$(BLOCK)
 export SIM_CMD
 export SIM_RANDINIT
 
-.PHONY: all ci check-tools lint elab loop-tf test synth coverage formal mutants clean
+.PHONY: all ci check-tools lint elab loop-tf test accept synth coverage formal mutants clean
 
 all: ci
 
-ci: check-tools lint elab test formal mutants coverage
+# each step's wall time is printed as it ends, so a run stopped by a time
+# limit still shows where the time went
+CI_STEPS = check-tools lint elab test formal mutants coverage
+
+ci:
+	@for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; exit 1; }; \
+	  echo "ci: $$step took $$(( $$(date +%s) - start )) s"; \
+	done
 
 check-tools:
 	@for tool in verilator verilator_coverage slang sby yosys $(TEAM_TOOLS); do \
@@ -67,6 +76,11 @@ loop-tf:
 test: loop-tf
 	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test
 
+# the tests that make test shortens (dv/tests/short.txt), at the lengths of
+# their acceptance criteria; not part of make ci
+accept: loop-tf
+	python3 dv/run_tests.py --accept --jobs $(JOBS) --out $(BUILD)/accept
+
 synth:
 	mkdir -p $(SYN_DIR)
 	SYNTH_OUT=$(SYN_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SLOW_LIBS="$(SLOW_LIBS)" \
@@ -76,17 +90,16 @@ synth:
 
 # line, branch and cover-point coverage of each block in its own folder; every
 # block is measured before the target fails, so one block's failure does not
-# hide the other's figures. The DDMTD block is left out until its runs pass in
-# Verilator (the README's known issues say why).
-COVERAGE_BLOCKS ?= kfl
+# hide the other's figures
+COVERAGE_BLOCKS ?= $(BLOCKS)
 
 coverage: loop-tf
 	status=0; for block in $(COVERAGE_BLOCKS); do \
 	  python3 dv/coverage.py --block $$block --jobs $(JOBS) --out $(BUILD)/cov/$$block || status=1; \
 	done; exit $$status
 
-# units whose share of the mutation table runs, added as each unit's own tests pass
-MUTANT_UNITS ?= seq,acq,lia,alu,srv,syn,tod,reg,dd_cdc,dd_hctl,dd_tag,dd_pd,dd_mac,dd_srv,dd_reg
+# units whose mutation rows run
+MUTANT_UNITS ?= seq,acq,lia,alu,arb,srv,syn,tod,reg,dd_cdc,dd_hctl,dd_tag,dd_pd,dd_mac,dd_srv,dd_reg
 
 mutants:
 	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants
@@ -100,14 +113,17 @@ formal:
 	mkdir -p $(BUILD)/formal
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 
+# a proof that has not ended after FORMAL_LIMIT seconds fails
+FORMAL_LIMIT ?= 900
+
 formal-%-prove:
-	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby prove > /dev/null \
-	  || (tail -20 $(abspath $(BUILD))/formal/$*/logfile.txt; exit 1)
+	cd formal && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby prove > /dev/null \
+	  || (tail -20 $(abspath $(BUILD))/formal/$*/logfile.txt; echo "proof $*: failed or not ended within $(FORMAL_LIMIT) s"; exit 1)
 	@echo "proof $*: pass"
 
 formal-%-reach:
-	cd formal && sby -f -d $(abspath $(BUILD))/formal/$*-reach $*.sby reach > /dev/null \
-	  || (tail -20 $(abspath $(BUILD))/formal/$*-reach/logfile.txt; exit 1)
+	cd formal && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$*-reach $*.sby reach > /dev/null \
+	  || (tail -20 $(abspath $(BUILD))/formal/$*-reach/logfile.txt; echo "reach $*: failed or not ended within $(FORMAL_LIMIT) s"; exit 1)
 	@echo "reach $*: pass"
 
 clean:
