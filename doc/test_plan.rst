@@ -1,7 +1,7 @@
 Khojak-FLL test plan
 ====================
 
-Khojak-FLL is verified by simulation at three levels. Unit testbenches drive
+Khojak-FLL is tested by simulation at three levels. Unit testbenches drive
 one unit through its own ports against a reference model. The control
 testbench drives ``kfl_top`` over APB with a converter model and checks
 registers, commits, phase edges, the time of day and the interrupts. The loop
@@ -10,13 +10,59 @@ oscillator and the laser, and checks the servo against a reference model of
 the design specification.
 
 Tests are listed in ``dv/tests/*.list``, one test a line, as name, testbench
-top, file list, seed and plusargs. The token ``randinit`` asks for a random
-initial state of the design. ``make test`` runs every line in the simulator
-at its full length, and ``make coverage`` runs every line again in Verilator to
-measure coverage, with a few tests shortened as described under Code coverage.
-A test passes when it prints ``TEST PASSED`` and exits with 0. A test that is
+top, file list, seed and plusargs. The token ``randinit=MODULE`` asks for a
+random initial state of that module. ``make test`` runs every line in the
+simulator, the longest acceptance lines at the shorter lengths described
+under Shortened runs, and ``make accept`` runs those lines at their full
+length. ``make coverage`` runs every line again in Verilator to measure
+coverage, with a few tests shortened as described under Code coverage. A
+test passes when it prints ``TEST PASSED`` and exits with 0. A test that is
 known to fail is listed with its cause in ``dv/tests/known_fail.txt``, and it
-does not fail either target.
+does not fail ``make test``, ``make accept`` or ``make coverage``.
+
+Shortened runs
+--------------
+
+CI has two cores, so ``make test`` runs the longest acceptance lines at the
+shorter lengths of ``dv/tests/short.txt``, one test a line as name, plusargs
+and reason, and prints a ``shortened:`` line for each. A plusarg given there
+replaces the list line's own plusarg of the same name. Only the length
+plusargs that the testbenches already read are used (``CYCLES``,
+``SECONDS``, ``STEPS`` and ``BEATS``), and no check is changed. A name that
+is in no list, or a plusarg that its testbench never reads, fails the run.
+The mutation runs take the same lengths. ``make accept`` runs only these
+lines, at the lengths their lists give, which are the lengths of the
+acceptance criteria, and prints their METRIC lines. It is not part of
+``make ci``.
+
+Without jitter the stamp error is the same in every beat, so 50 beats give
+the mean of 1,000 exactly. With jitter the shortened bias runs place the
+0.5 tag unit limit about three standard deviations of the mean out. The
+shortened MAIN runs still lock and check the mean against 1 tag unit over
+100 beats. The three N = 2^16 pull-in lines run until lock and keep their
+full length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ``make test``
+     - ``make accept``
+   * - ``dd_main_lock``, ``dd_main_lock_helper``
+     - 100 measured beats
+     - 1,000 measured beats
+   * - ``dd_aux_sweep_0`` to ``_3``
+     - 2 steps each
+     - 17 steps each, so that each part repeats the first phase of the next
+   * - ``dd_tag_bias_0``, ``_2``, ``_5``, ``_10``
+     - 50, 100, 250 and 400 beats
+     - 1,000 beats each
+   * - ``edges_2000``
+     - 200 cycles
+     - 2,000 cycles
+   * - ``pps_2000``
+     - 500 seconds
+     - 2,000 seconds
 
 Testbenches
 -----------
@@ -28,7 +74,7 @@ Testbenches
      - design under test
      - stimulus and checks
    * - ``tb_alu``
-     - ``kfl_alu`` with ``kfl_mul``
+     - ``kfl_alu`` with ``kfl_arb`` and ``kfl_mul``
      - random and corner requests on all six ports, routine results, flags,
        clamps, latencies and arbitration against a model of the microcode
    * - ``tb_seq``
@@ -41,7 +87,7 @@ Testbenches
        ticks, and still running at the next boundary, with ``seq_fault_o``
        and the discarded cycle
    * - ``tb_srv``
-     - ``kfl_srv`` with ``kfl_alu`` and ``kfl_mul``
+     - ``kfl_srv`` with ``kfl_alu``, ``kfl_arb`` and ``kfl_mul``
      - pattern records with errors up to the 36-bit limit, mode commands,
        pattern boundaries, sequencer stops and resets, with the operands of
        ``kfl_reg`` served on the register bus and WORD requests that read y
@@ -249,8 +295,9 @@ Code coverage
 
 ``make coverage`` builds each testbench top once in Verilator with line
 coverage and the cover points, runs every list line with its own seed and
-plusargs in parallel, merges the data and writes ``build/cov/report.txt``
-with the annotated sources in ``build/cov/annotated``. A list line with
+plusargs in parallel, merges the data and writes ``report.txt`` with the
+annotated sources in ``annotated`` into a folder per block (``build/cov/kfl``
+and ``build/cov/dd``). A list line with
 ``randinit`` runs with a random initial state of every variable
 (``--x-initial unique`` and ``+verilator+rand+reset+2``).
 
@@ -284,29 +331,66 @@ Shorter runs
 ~~~~~~~~~~~~
 
 Some ``tb_ctl`` tests run slowly in Verilator, because their many concurrent
-waits keep its timing scheduler busy (``edges_2000`` takes about 0.8 s a
+waits keep its timing scheduler busy (``edges_2000`` takes about 0.4 s a
 cycle). The coverage run gives them shorter lengths, listed in
-``dv/cov/overrides.txt`` one test a line as name, plusargs and reason. A
-plusarg given there replaces the list line's own plusarg of the same name, or
-is added to the line. Only the length plusargs that the testbench already
-reads are used (``CYCLES``, ``SECONDS`` and ``CONFIGS``), and no check is
-changed. ``make test`` runs every test at its full length. A name in the file
-that is in no test list, or a plusarg that its testbench never reads, fails
-the run.
+``dv/cov/overrides.txt`` one test a line as name, plusargs and reason, in the
+format and with the checks of ``dv/tests/short.txt`` (Shortened runs). Only
+the length plusargs ``CYCLES``, ``SECONDS`` and ``CONFIGS`` are used there,
+and the coverage lengths are separate from those of ``make test``.
 
-The tasks of the APB interface (``kfl_apb_if``) are compiled out of line in
-the coverage build. Verilator inlines a task at every call, and each inlined
-nonblocking assignment adds a flag that is tested at every edge, so the
-thousands of APB calls in ``tb_loop`` made it about 18 times slower. The build
-therefore compiles a copy of ``kfl_apb_if.sv`` in which every task is marked
-``no_inline_task``, and it fails if a task header is not recognised.
-``conv_lost_s0``, the one test that was run in both builds, printed the same
-log in each. Verilator counts a combinational block at every evaluation, and
-the two builds evaluate the blocks of ``kfl_reg`` that decode APB a different
-number of times. In ``conv_lost_s0`` one branch (``kfl_reg.sv`` line 288, the
-refusal of a staging write while a commit is pending) was hit once in the
-out-of-line build and never in the inlined one, so whether a point of such a
-block is hit can depend on the build.
+Out-of-line tasks
+~~~~~~~~~~~~~~~~~
+
+Every testbench task is compiled out of line in the coverage build. Verilator
+inlines a task at every call, and each inlined nonblocking assignment adds a
+flag that is tested at every edge. The thousands of APB calls in ``tb_loop``
+made it about 18 times slower, and the tests of ``tb_dd_ctl`` inlined into
+one function of about 60 MB of C++, whose build took 20 to 55 minutes. The
+build therefore compiles a copy of every testbench source outside ``rtl/`` in
+which each task is marked ``no_inline_task``, and it fails if a task header
+is not recognised. No generated file of any top is larger than 1.5 MB.
+
+An out-of-line task that uses the variables of its module raises the
+Verilator error IMPURE, and a variable that such a task writes while a
+nonblocking assignment elsewhere also writes it raises BLKANDNBLK, which
+Verilator does not raise in the initial block that the task was inlined into.
+Both are waived in the copies alone. Every test of ``tb_dd_tag``,
+``tb_dd_srv``, ``tb_dd``, ``tb_dd_ctl`` and ``tb_ctl`` was run in both builds,
+and each hit the same line, branch and cover points in both, except
+``dd_ctl_rand_init``, whose random initial state differs between the builds
+(13 of 670 points). ``dd_main_lock_helper`` was added later and was run in the
+out-of-line build alone, as were the tests of ``tb_loop``, ``tb_dense`` and
+the unit testbenches of the first block. Verilator counts a combinational
+block at every evaluation, so whether a point of such a block is hit can
+depend on the build.
+
+Each top is compiled at ``-O1`` with precompiled headers. The Verilator
+run-time objects are the same for every top, so the first build of a block
+compiles them and the other builds take copies.
+
+Tests left out
+~~~~~~~~~~~~~~
+
+A test whose lines, branches and cover points are all reached by the other
+runs can be left out of the coverage run. It is listed in
+``dv/cov/omitted.txt`` one a line as name and reason, and the report names it
+as "left out of coverage". A test is listed only when a coverage run without
+every listed test hit the same points as a run with them. ``make test`` still
+runs every test. A name in the file that is in no test list, or that is also
+shortened in ``dv/cov/overrides.txt``, fails the run.
+
+The listed tests are the 16 DDMTD lines that took more than 90 s each in the
+coverage build. Each N = 2^16 pull-in takes about 12 min, because a beat at
+N = 2^16 lasts 64 times as long as at N = 2^10, while NEXP enters the
+detector and servo only as masks and shifts, so the pull-ins at N = 2^10
+reach the same points. The others are the N = 2^14 pull-ins, ``dd_main_lock``,
+``dd_main_lock_helper``, the four parts of the AUX sweep and the four
+deglitcher bias lines, each of whose points is reached by one or two shorter
+lines named in the file. A run of all 113 DDMTD lines
+(``python3 dv/coverage.py --block dd --jobs 3``) took 6,150 s of run time,
+and its merged data and that of the 97 lines left gave the same figures: 262
+of 262 line points, 299 of 299 branch points and 59 of 61 cover points. No
+line of the first block is left out, because none takes more than about 45 s.
 
 Known unhit cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,10 +411,9 @@ at the unit level by ``syn_late`` and ``syn_late_inside`` in ``tb_syn``.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` from an empty build
-folder, with ``JOBS=8`` on 8 cores that other jobs shared, and with ``JOBS=2``
-under ``taskset`` on 2 of those cores. The 2-core run was made before the
-last RTL commits and gave the same percentages to within 0.1 point.
+Measured by ``python3 dv/coverage.py --block kfl --jobs 2``, the first step of
+``make coverage``, from an empty build folder under ``taskset`` on 2 cores of
+an otherwise lightly loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -340,40 +423,30 @@ last RTL commits and gave the same percentages to within 0.1 point.
      - measured
    * - line points
      - 90%
-     - 99.2% (379 of 382, 2 excluded)
+     - 99.0% (388 of 392, 1 excluded)
    * - branch points
      - 90%
-     - 97.5% (517 of 530, 2 excluded)
+     - 97.6% (533 of 546, 2 excluded)
    * - cover points hit
      - all 36
-     - 32, the other four listed as known unhit
-   * - wall time, ``JOBS=8``
-     - half an hour in CI
-     - 3 min 27 s
+     - 33, the other three listed as known unhit
    * - wall time, ``JOBS=2``
-     - half an hour in CI
-     - 10 min 2 s
+     - half an hour in CI for every step
+     - 449 s (860 s of processor time)
 
-The longest runs are ``tod_ops`` (about 150 s), which has no length plusarg,
-and the shortened ``edges_2000`` (about 100 s). The build of ``tb_loop`` takes
-about 95 s on 8 cores and 410 s on 2.
+The longest runs are ``tod_ops`` (about 45 s) and the shortened
+``edges_2000`` and ``lock_acq_laser`` (about 35 s each).
 
 The shorter lengths were compared once with longer runs of the same tests in
 Verilator (``edges_2000`` with 500 cycles, ``pps_2000`` with its full 2,000
 seconds and both ``edges_rand`` lines with their full 40 configurations). The
 two sets of runs hit the same line, branch and cover points. ``edges_2000`` was
-not run at its full 2,000 cycles in Verilator, which would take about half an
-hour.
-
-In that run ``syn_late`` failed with "WORD requested while the previous WORD
-is still running", so ``make coverage`` exits with an error. The test fails
-in the same way in the simulator with seeds 1 and 4, and it passes there with
-its listed seed 22. It is not yet listed as a known failure.
+not run at its full 2,000 cycles in Verilator.
 
 DDMTD block
 -----------
 
-The DDMTD block is verified at the top level by ``tb_dd``, which drives
+The DDMTD block is tested at the top level by ``tb_dd``, which drives
 ``kfl_dd_top`` over APB and closes both loops through oscillator models. No
 sampled clock is toggled in the simulation. At every helper edge the
 testbench computes each channel's level from real-valued phases, as a square
@@ -393,8 +466,8 @@ taken from the design is the offset of its tag counter, learned once from
 STAMP0 and then predicted from each helper reset release. Loop behaviour is
 judged against the oscillator phases that the model measures and against the
 closed-loop response that ``dv/ddmtd/dd_loop_tf.py`` computes with SciPy.
-The model does not yet predict DAC words update by update, because the servo
-section of the design specification is still empty.
+The model of ``tb_dd`` does not predict DAC words. They are predicted tick
+by tick by the servo's own testbench (Servo unit below).
 
 Tests are in ``dv/tests/dd_top.list`` and run with ``--block dd``. Unless a
 line says otherwise the input clocks are at 125 MHz, N = 2^10, GLITCH is 8
@@ -433,6 +506,15 @@ and there is no jitter.
      - ``dd_main_lock``, ``dd_main_lock_randinit``
      - lock declared and M_LOCK raised, mean phase error within ±1 tag unit
        of SP_M, no loss of lock
+   * - MAIN lock from 5 ppm with HELPER locked on its oscillator, 1,000 beats
+       at N = 2^14
+     - Servo
+     - ``dd_main_lock_helper``
+     - HELPER locks from 0.65 of its capture range with HELPER_EXT 0, then
+       MAIN is enabled and declares lock. H_LOCK and M_LOCK raised, stamps and
+       errors exact over four beats, mean phase error within ±1 tag unit of
+       SP_M, both loops locked in PHASE throughout with no H_UNLOCK, M_UNLOCK,
+       LOS or HOLDOVER, SP_M_NOW at the target
    * - phase-step response of each loop
      - Servo
      - ``dd_step_helper``, ``dd_step_main``
@@ -498,21 +580,23 @@ update. A DAC strobe is not checked at the first clock edge of a reset,
 because a flop of the random initial state whose reset net starts low sees
 no reset edge before it.
 
-``dd_main_lock`` (1,000 beats at N = 2^14) and each part of the AUX sweep are
-the longest lines. Run two at a time on a loaded machine they took about 2.5
-minutes each, and about 7.5 minutes each with all 31 lines on 8 cores. The
-three N = 2^16 pull-in lines took 2.5 to 4 minutes in that full run, and every
-other line under 70 seconds.
+At full length ``dd_main_lock``, ``dd_main_lock_helper`` and each part of
+the AUX sweep are the longest lines, at 1.5 to 2.5 minutes of processor time
+each, so ``make test`` shortens them (Shortened runs). There the longest
+lines are the three N = 2^16 pull-in lines, at about 40 to 60 s each.
 
 The step tests need the responses written by
 ``python3 dv/ddmtd/dd_loop_tf.py --loop helper --out build/dd_loop_tf/helper.txt``
 and the same with ``--loop main``. A test that cannot read its file fails.
 
-The following are not covered yet: DAC words predicted update by update, the
-average, output and DAC word saturation bits, the tick of the first ramp load
-after a HOLD entry, the overrun and glitch counters with TAG_ERR, COUNT_CLEAR,
-interrupt enables and ``irq_o`` timing, and an access in the first tick after
-the helper-domain reset.
+``tb_dd`` does not predict DAC words or check the saturation bits, the first
+ramp load after a HOLD entry, the counters or the interrupt enables. The
+servo's own testbench predicts DAC words and ramp loads tick by tick
+(``dd_srv_*``), and ``tb_dd_ctl`` checks the saturation bits
+(``dd_ctl_loop_corners``), the overrun and glitch counters with TAG_ERR and
+COUNT_CLEAR (``dd_ctl_counters``, ``dd_ctl_count_clear``), the interrupt
+enables and ``irq_o`` (``dd_ctl_irq_los``, ``dd_ctl_irq_loops``) and an access
+in the first tick after the helper-domain reset (``dd_ctl_helper_reset``).
 
 Control plane
 ~~~~~~~~~~~~~
@@ -833,7 +917,8 @@ the middle of that cycle, k - 1/2. Measured from the edge itself, every mean
 is larger by 0.5 tag unit (``mean_from_edge`` on each METRIC line), because a
 clean edge then gives an error between 0 and 1. GLITCH is at least eight
 times the rms jitter in tag units, so that no stray one opens a window. The
-figures below were measured by ``make test``.
+figures below were measured by ``make accept`` (``make test`` runs 50, 100,
+250 and 400 beats).
 
 .. list-table::
    :header-rows: 1
@@ -845,14 +930,14 @@ figures below were measured by ``make test``.
      - 0.223, 0.438, 0.351
      - 0.22 to 0.44
    * - 2
-     - -0.007, 0.041, -0.041
-     - 1.5 to 1.6
+     - 0.009, 0.057, -0.002
+     - 1.47 to 1.53
    * - 5
-     - 0.024, -0.049, -0.035
-     - 2.4 to 2.5
+     - 0.038, -0.020, -0.024
+     - 2.36 to 2.51
    * - 10
-     - -0.053, 0.016, 0.074
-     - 3.3 to 3.4
+     - -0.023, 0.029, 0.135
+     - 3.33 to 3.50
 
 At 0 ps the error of every beat is the same, set by the input phase that the
 seed draws.
@@ -964,7 +1049,7 @@ and fails when its own scenario was not reached.
    * - ``dd_srv_random_*``, ``dd_srv_burst_*``, ``dd_srv_early_exit``
      - random updates, settings, ENABLE, HOLD, loss, search pulses, BIAS
        strobes, SP_M and NEXP on fixed seeds; updates spaced or back to back;
-       AUX in none to 80 % of the ticks; in ``early_exit`` HOLD and REF loss
+       AUX in none to 80 % of the ticks; in ``dd_srv_early_exit`` HOLD and REF loss
        are cleared while a ramp runs
      - everything above
    * - ``dd_srv_reset``
@@ -1012,11 +1097,195 @@ always lies between avg and i and so never clamps. Not covered here: NEXP
 outside 10 to 16, which the register block refuses, and updates while REF is
 lost, which the detector does not send.
 
-The testbench also builds in Verilator with ``--timing --assert``. There the
-MAIN instance of the servo's own assertions (``request_held``,
-``mode_between_updates``, ``word_with_load`` and ``load_after_update``) stops
-every test within the first few updates, while the simulator reports none of
-them on the same stimulus. Built with ``SYNTHESIS`` defined, which leaves those
-assertions out, every test passes in Verilator, so the outputs agree with the
-model tick by tick there as well. Coverage runs of ``tb_dd_srv`` stop at the
-same points until this is resolved.
+The testbench also builds in Verilator with ``--timing --assert``, and every
+test passes there. Verilator 5.052 sampled the local nets of the MAIN
+instance's assertions at the wrong time and reported failures that the
+simulator did not, so each of the servo's properties keeps the history it
+needs in registers of its own.
+
+Block coverage
+~~~~~~~~~~~~~~
+
+``make coverage`` measures the DDMTD block with ``dv/coverage.py --block dd``
+over the lines of ``dv/tests/dd_*.list``, less the 16 long lines of
+``dv/cov/omitted.txt`` (Tests left out). It counts only the files of
+``rtl/kfl_dd.f`` and follows the rules and targets of Code coverage above:
+90% of the line points, 90% of the branch points and every cover point hit
+once. Exclusions share ``dv/cov/exclusions.txt`` with the first block, and
+the cover points that no test reaches are listed in
+``dv/cov/dd_known_unhit.txt``.
+
+The cover points are in ``dv/cov/kfl_dd_cover.sv``, which is bound into
+``kfl_dd_top`` in the coverage build, so ``tb_dd`` and ``tb_dd_ctl`` reach
+them and the unit testbenches do not. They observe the nets between the units
+of ``kfl_dd_top``: the settings of the register block, the stamps and levels
+after their crossings, the status and events of the detector and the servo,
+the mac requests and the outputs. A mode change is a loop's STATUS mode that
+differs from its value in the tick before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``cp_dd_h_off_freq``, ``cp_dd_m_off_freq``
+     - the loop leaves OFF for FREQ
+   * - ``cp_dd_h_freq_phase``, ``cp_dd_m_freq_phase``
+     - FREQ hands over to PHASE
+   * - ``cp_dd_h_phase_freq``, ``cp_dd_m_phase_freq``
+     - loss of lock returns the loop from PHASE to FREQ
+   * - ``cp_dd_h_freq_hold``, ``cp_dd_m_freq_hold``
+     - the loop enters HOLD from FREQ
+   * - ``cp_dd_h_phase_hold``, ``cp_dd_m_phase_hold``
+     - the loop enters HOLD from PHASE
+   * - ``cp_dd_h_hold_freq``, ``cp_dd_m_hold_freq``
+     - the loop leaves HOLD for FREQ
+   * - ``cp_dd_h_freq_off``, ``cp_dd_h_phase_off``, ``cp_dd_h_hold_off``
+     - HELPER returns to OFF from FREQ, PHASE or HOLD
+   * - ``cp_dd_m_freq_off``, ``cp_dd_m_phase_off``, ``cp_dd_m_hold_off``
+     - MAIN returns to OFF from FREQ, PHASE or HOLD
+   * - ``cp_dd_h_hold_frozen``
+     - HELPER enters HOLD from PHASE with its HOLD bit at 0, so REF is lost
+       and the word is frozen
+   * - ``cp_dd_m_hold_ref_loss``
+     - MAIN enters HOLD from PHASE with its HOLD bit at 0, on loss of REF
+   * - ``cp_dd_h_hold_bit``, ``cp_dd_m_hold_bit``
+     - the loop enters HOLD with its HOLD bit set
+   * - ``cp_dd_h_hold_target``, ``cp_dd_m_hold_target``
+     - the mac grants the loop's HOLD request
+   * - ``cp_dd_h_ramp_step``, ``cp_dd_m_ramp_step``
+     - a DAC load in HOLD moves the word
+   * - ``cp_dd_irq_h_lock``, ``cp_dd_irq_h_unlock``, ``cp_dd_irq_m_lock``,
+       ``cp_dd_irq_m_unlock``
+     - the lock or loss-of-lock event of the loop
+   * - ``cp_dd_irq_los``, ``cp_dd_irq_holdover``, ``cp_dd_irq_shift_done``,
+       ``cp_dd_irq_aux_done``, ``cp_dd_irq_tag_err``
+     - the event of the LOS, HOLDOVER, SHIFT_DONE, AUX_DONE or TAG_ERR source
+   * - ``cp_dd_irq_out``
+     - ``irq_o`` rises
+   * - ``cp_dd_los_ref``, ``cp_dd_los_fb``, ``cp_dd_los_aux``
+     - the helper domain's LOS of the channel rises after its synchronizer
+   * - ``cp_dd_helper_lost``
+     - HELPER_LOST is set
+   * - ``cp_dd_flag_gap``, ``cp_dd_flag_glitch``, ``cp_dd_flag_overrun``
+     - a stamp with the flag arrives from its crossing
+   * - ``cp_dd_stamps_same_tick``
+     - stamps of two or more channels arrive in one tick
+   * - ``cp_dd_h_sat_i``, ``cp_dd_h_sat_out``, ``cp_dd_h_sat_avg``,
+       ``cp_dd_h_sat_dac``
+     - H_I_SAT, H_OUT_SAT, H_AVG_SAT or H_DAC_SAT rises
+   * - ``cp_dd_m_sat_i``, ``cp_dd_m_sat_out``, ``cp_dd_m_sat_avg``,
+       ``cp_dd_m_sat_dac``
+     - M_I_SAT, M_OUT_SAT, M_AVG_SAT or M_DAC_SAT rises
+   * - ``cp_dd_mac_wait_helper``, ``cp_dd_mac_wait_main``,
+       ``cp_dd_mac_wait_aux``
+     - a request of the port waits for the mac
+   * - ``cp_dd_h_search``, ``cp_dd_m_search``
+     - the mac grants a search step of the loop
+   * - ``cp_dd_slew_start``
+     - SLEWING rises
+   * - ``cp_dd_aux_done_single``, ``cp_dd_aux_done_block``
+     - an AUX block completes with A = 0, or with A > 0
+   * - ``cp_dd_bundle_resend``
+     - the first bundle that the settings crossing takes within 64 ticks of
+       the rise of HELPER_READY has TAG_EN set
+
+``cp_dd_h_sat_avg`` and ``cp_dd_m_sat_avg`` are listed as known unhit.
+AVG_SAT cannot rise, because an average step lies between avg and i, which
+are both within 40 bits, so its clamp never acts.
+
+The excluded DDMTD points are defaults of case statements: the operation and
+range decodes of ``kfl_dd_mac``, whose valid codes all have arms, its
+sequencing state and the servo's job state outside their enums, the servo's
+loop mode, whose four values all have arms, a microcode address past the end
+of the table and a destination that only the idle entry of the table has,
+which never runs.
+
+Tests for coverage
+^^^^^^^^^^^^^^^^^^
+
+``dv/tests/dd_cov.list`` holds the tests that reach what the other lists do
+not. Each runs in ``make test`` as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``dd_ctl_loop_corners``
+     - in ``tb_dd_ctl``: HELPER locked with a P term alone and then held with
+       its HOLD bit, ENABLE cleared in PHASE for each loop, both loops in FREQ
+       with FB on the edge of REF and three helper cycles ahead of it, MAIN in
+       FREQ with SEARCH 16 while FB is stopped, and at N = 2^16 the clamps of
+       both loops with BIAS 0x7FFF
+     - HELPER ends the ramp at BIAS, STATUS clear after each loop is
+       disabled, every read-back of every beat against the model, H_I_SAT,
+       H_DAC_SAT and H_DAC 0 after one FREQ update, H_OUT_SAT within 70 beats
+       as e_h moves by 1,000 a beat, M_OUT_SAT and M_DAC_SAT on the first
+       PHASE update with e_m = -30000
+   * - ``dd_ctl_aux_restart``
+     - in ``tb_dd_ctl``: AUX_EXP rewritten with a new value at offsets of -4
+       to 16 ticks from the predicted delivery of an AUX stamp, one offset a
+       beat
+     - read-back against the model after the writes, between which no
+       block can close, and the AUX blocks after them equal to the model
+   * - ``dd_pull_in_10_slow_sys``, ``dd_main_lock_slow_sys``
+     - the pull-in of ``dd_pull_in_10_fast``, and a MAIN lock with 100
+       measured beats, both at N = 2^10 without jitter and with the system
+       clock at 200 ns, so that a PHASE update outlasts the beat period and
+       the detector drops updates, as Collisions and ordering allows
+     - the checks of the two tests, pull-in, lock and the mean phase error
+       within their limits
+
+Verilator points
+^^^^^^^^^^^^^^^^
+
+Three testbench points are set for Verilator and change nothing in the
+simulator. ``dv/ddmtd/tb_dd_ctl.f`` passes ``-O0``, which the simulator passes
+over with a note, from a time when the inlined tests of ``tb_dd_ctl`` took 43
+minutes to verilate. In ``tb_dd_ctl`` the wait for an abandoned AUX window
+polls the tagger model at helper edges, because Verilator evaluated a wait on
+a class member from time 0, before the object existed, and stopped every
+test.
+
+In ``tb_dd_tag`` both resets fall 1 ps after time 0 and the system clock
+leaves out its rising edge at time 0. Verilator sees no edge at time 0, so a
+reset that fell there never acted on a random initial state, and the
+assertions saw that state at the clock edge. The later clock edges keep their
+times. Every ``dd_tag`` line passes in the simulator with this change, the
+cover counts of ``dd_tag_reset_sys``, ``dd_tag_reset_hlp``,
+``dd_tag_reset_hset``, ``dd_tag_overrun_slow`` and ``dd_tag_overrun_reset``
+are unchanged, and the bias means moved to the values given under Tagger
+unit.
+
+Block coverage results
+^^^^^^^^^^^^^^^^^^^^^^
+
+Measured by ``python3 dv/coverage.py --block dd --jobs 2``, the DDMTD step of
+``make coverage``, from an empty build folder under ``taskset`` on 2 cores of
+an otherwise lightly loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - line points
+     - 90%
+     - 100.0% (262 of 262, 6 excluded)
+   * - branch points
+     - 90%
+     - 100.0% (299 of 299, 1 excluded)
+   * - cover points hit
+     - all 61
+     - 59, the two AVG_SAT points listed as known unhit
+   * - wall time, ``JOBS=2``
+     - half an hour in CI for every step
+     - 432 s (855 s of processor time)
+
+97 of the 113 lines ran, and the 16 lines of ``dv/cov/omitted.txt`` were left
+out. The four builds took 78 to 197 s running together, and the longest runs
+were ``dd_sat_helper``, ``dd_tag_limits_high``, ``dd_stamps_jitter`` and
+``dd_sat_main`` (48 to 55 s each).

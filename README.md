@@ -115,7 +115,7 @@ The block is specified in the Khojak DDMTD design specification
 `rtl/kfl_dd.f`, its constraints `syn/kfl_dd.sdc` and its layout settings
 `pnr/kfl_dd.mk`.
 
-The design review of both plans, with the test that covers each finding, is
+The design review of both blocks, with the test that covers each finding, is
 in `doc/design_review.rst`, and the test plan of both blocks in
 `doc/test_plan.rst`.
 
@@ -129,10 +129,11 @@ default) or `BLOCK=dd`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build of each block |
 | `make elab` | synthesis reads each whole block and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` (the DDMTD block's lists are `dd_*.list`) in the simulator |
+| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` (the DDMTD block's lists are `dd_*.list`) in the simulator, the longest acceptance tests at the shorter lengths of `dv/tests/short.txt` |
+| `make accept` | the tests of `dv/tests/short.txt` at the full lengths of their acceptance criteria (not part of `make ci`) |
 | `make formal` | SymbiYosys proofs of both blocks (`formal/`) |
 | `make mutants` | the mutation rows of the units whose own tests pass (`dv/mutants/`) |
-| `make coverage` | line and branch coverage of Khojak-FLL in Verilator and the test plan's cover points |
+| `make coverage` | line and branch coverage of each block in Verilator and the test plan's cover points |
 | `make synth` | synthesis of one block for ASAP7: area, multiplier count, setup slack |
 | `make release` | synthesis, place and route of one block at full size, layout checks at both corners, equivalence of both netlists, netlist tests and the reset check |
 
@@ -140,8 +141,8 @@ The team's tools, and which one runs each step, are described in `tools/`.
 
 ## Measured results
 
-Figures from the last runs before this release of the repository (`make ci`
-and `make release` of each block). Simulation figures are printed by the tests
+Figures from the last runs before this release of the repository (`make ci`,
+`make accept` and `make release` of each block). Simulation figures are printed by the tests
 as `METRIC` lines.
 
 ### Khojak-FLL 1.0
@@ -150,8 +151,8 @@ as `METRIC` lines.
 |---|---|---|---|
 | lock from 0.2 half-width under noise and drift | within 40 patterns | 10 patterns (`lock_acq`) | `make test` |
 | mean residual over the next 200 patterns against the model's mean | within 0.01 half-width | -0.00276 against -0.00271 half-width (`lock_acq`) | `make test` |
-| light edges over 2,000 cycles of 20,000 ticks, tick and fine code | every edge exact | 8,000 edges, 0 mismatches; conversions per window constant over 2,000 windows (`edges_2000`) | `make test` |
-| 1PPS edges over 2,000 seconds of compressed time, tick and fine code | every edge exact | 2,000 edges, 0 mismatches (`pps_2000`) | `make test` |
+| light edges over 2,000 cycles of 20,000 ticks, tick and fine code | every edge exact | 8,000 edges, 0 mismatches; conversions per window constant over 2,000 windows (`edges_2000`) | `make accept` |
+| 1PPS edges over 2,000 seconds of compressed time, tick and fine code | every edge exact | 2,000 edges, 0 mismatches (`pps_2000`) | `make accept` |
 | words on time at the densest legal timing (110-tick conversions every 170 ticks, DEAD at its minimum) | no late word, no ADC fault | 400 cycles, 0 late words, 0 faults (`dense_timing`) | `make test` |
 | loop step and noise response against the closed-loop transfer function | within the test's tolerance of 11.19 LSB | worst error 3.96 LSB (`loop_tf`) | `make test` |
 | standard-cell area after synthesis | under 15,000 µm² | 3,217 µm² | `make synth` |
@@ -163,7 +164,7 @@ as `METRIC` lines.
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release` |
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `reg_reset`, `commit_boundary` and the reset check pass | `make release` |
 | ALU routine latencies (grant to done) | within the budgets of the interface specification | WORD 17, CLK_WIN 15, LAS_WIN 8, SERVO 75, DRIFT 13, SWEEP 31, LAS_SRV 30, CHECK 124 ticks | `make test` |
-| mutation rows M01 to M31 of Khojak-FLL (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
+| mutation rows of Khojak-FLL, M01 to M31 without M06, whose line is gone (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
 | proofs of the sequencer, shadow registers, ALU grants and latencies, ADC conversion accounting and lock-in pattern records | proved | 5 unbounded proofs pass (3 by `abc pdr`, the ALU and ADC by k-induction; the ADC at two-bit codes), their cover tasks reach every cover point | `make formal` |
 | line and branch coverage of the RTL | 90% each | 99.0% of lines, 97.6% of branches, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | cover points of the test plan | every point hit | 33 of 36 hit; the other 3 are listed in `dv/cov/known_unhit.txt` with reasons | `make coverage` |
@@ -174,15 +175,16 @@ as `METRIC` lines.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| AUX phase stepped over one input period in 64 steps (125 MHz, N = 2^14, 3 ps rms), every 64-sample block mean | within ±2 tag units of the model and continuous across the wrap | 0 tag units from the model; at most 1.09 tag units from the ideal phase (`dd_aux_sweep_0` to `_3`) | `make test` |
-| deglitcher bias, mean stamp error over 1,000 beats per channel | within ±0.5 tag unit at 0, 2, 5 and 10 ps rms | 0.22 to 0.44 at 0 ps, -0.04 to 0.04 at 2 ps, -0.05 to 0.02 at 5 ps, -0.05 to 0.07 at 10 ps, measured from the stamp's time point (`dd_tag_bias_*`; see the known issues) | `make test` |
-| MAIN from 5 ppm with the helper exact at N = 2^14: lock, then mean phase error over 1,000 beats | within ±1 tag unit of the setpoint | lock after 128 beats, mean 0.001 tag unit, rms 3.0 (`dd_main_lock`) | `make test` |
+| AUX phase stepped over one input period in 64 steps (125 MHz, N = 2^14, 3 ps rms), every 64-sample block mean | within ±2 tag units of the model and continuous across the wrap | 0 tag units from the model; at most 1.09 tag units from the ideal phase (`dd_aux_sweep_0` to `_3`) | `make accept` |
+| deglitcher bias, mean stamp error over 1,000 beats per channel | within ±0.5 tag unit at 0, 2, 5 and 10 ps rms | 0.22 to 0.44 at 0 ps, -0.002 to 0.057 at 2 ps, -0.024 to 0.038 at 5 ps, -0.023 to 0.135 at 10 ps, measured from the stamp's time point (`dd_tag_bias_*`, see the known issues) | `make accept` |
+| MAIN from 5 ppm with the helper exact at N = 2^14: lock, then mean phase error over 1,000 beats | within ±1 tag unit of the setpoint | lock after 128 beats, mean 0.001 tag unit, rms 3.0 (`dd_main_lock`) | `make accept` |
+| MAIN from 5 ppm with HELPER locked on its oscillator at N = 2^14: lock, then mean phase error over 1,000 beats | within ±1 tag unit of the setpoint | HELPER lock after 80 beats, MAIN lock 93 beats after its enable, mean 0.009 tag unit, rms 2.76 (`dd_main_lock_helper`) | `make accept` |
 | phase-step response of each loop against the SciPy response | within the test's tolerance of 8 tag units | worst 1.12 (HELPER) and 1.73 (MAIN) tag units (`dd_step_helper`, `dd_step_main`) | `make test` |
 | setpoint move of half a period | no step above SLEW, MAIN locked throughout, SHIFT_DONE | largest step 8 with SLEW 8, locked, SHIFT_DONE raised (`dd_slew`) | `make test` |
-| pull-in at both edges of the capture range and beyond it on the slow side, N = 2^10, 2^14, 2^16 | lock | all 9 lock, within 51 to 103 beats (`dd_pull_in_*`) | `make test` |
+| pull-in at both edges of the capture range and from beyond it where the beat period grows, N = 2^10, 2^14, 2^16 | lock | all 9 lock, within 51 to 103 beats (the nine `dd_pull_in_*` lines of `dd_top.list`) | `make test` |
 | REF lost soon after lock with a large P term | HOLD within LOS_BEATS·N cycles, no DAC step above 1 LSB, relock | HOLD after 4,101 helper cycles with an LOS time of 4,096, largest step 1 LSB, relock in 24 beats (`dd_ref_loss`); REF back during the ramp: largest step 1 LSB (`dd_ref_back_mid_ramp`) | `make test` |
 | helper clock stopped | HOLD and HELPER_LOST within WD_TICKS | HELPER_LOST 20,932 ticks after the last stamp with WD_TICKS 20,909 and 2 ticks of stated latency (`dd_helper_stop`) | `make test` |
-| update to DAC strobe, shared unit free / busy | under 200 ticks | FREQ 27 / 51, PHASE 44 / 85 ticks (`dd_srv_*`) | `make test` |
+| update to DAC strobe, shared unit free / busy | under 200 ticks | FREQ 27 / 70, PHASE 44 / 88 ticks, the larger of the two loops (`dd_srv_latency`) | `make test` |
 | standard-cell area after synthesis | under 5,000 µm² | 2,484 µm² | `make synth BLOCK=dd` |
 | multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=dd` |
 | worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +138.2 ps | `make synth BLOCK=dd` |
@@ -194,9 +196,17 @@ as `METRIC` lines.
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `dd_ctl_reg_reset`, `dd_stamps` and the reset check pass | `make release BLOCK=dd` |
 | mutation rows M32 to M61 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
 | proofs of the crossings, the deglitcher, the servo's update boundaries and the settings resend | proved | 4 unbounded `abc pdr` proofs pass, their cover tasks reach every cover point | `make formal` |
-| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 97.5% of lines, 98.2% of branches, 49 of 61 cover points; not yet part of `make coverage` (see the known issues) | `python3 dv/coverage.py --block dd` |
+| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 100.0% of lines, 100.0% of branches, with the exclusions of `dv/cov/exclusions.txt`; 59 of 61 cover points, the two AVG_SAT points listed in `dv/cov/dd_known_unhit.txt` | `make coverage` |
 
 ## Known issues
+
+### Both blocks
+
+- `make test` and the mutation runs take the longest acceptance tests at the
+  shorter lengths of `dv/tests/short.txt`, so that CI fits its time on two
+  cores. The lengths that the acceptance criteria state run in `make accept`,
+  which is not part of `make ci`, and the figures of those tests above are
+  from `make accept`.
 
 ### Khojak-FLL
 
@@ -242,18 +252,15 @@ as `METRIC` lines.
 
 ### DDMTD block
 
-- Coverage of the block does not close yet, so it is not part of `make
-  coverage`. The last run (`python3 dv/coverage.py --block dd`, 30 minutes on
-  8 cores) reached 97.5% of lines and 98.2% of branches but 49 of 61 cover
-  points. Two points (H_AVG_SAT and M_AVG_SAT, below) are listed as
-  unreachable and ten are not hit yet. Verilator 5.052 had judged some servo
-  assertions of the second loop instance as failed, because it sampled the
-  local nets of that generate instance at the wrong time; each property now
-  keeps its history in registers of its own.
+- The coverage run leaves out 16 long tests (`dv/cov/omitted.txt`), the
+  N = 2^14 and 2^16 pull-ins, the two MAIN lock runs, the AUX sweep and the
+  bias runs, because each takes 2 to 23 minutes in Verilator. A run of all 113
+  tests reached the same lines, branches and cover points as the 97 that are
+  kept.
 - The deglitcher bias is measured from the time a stamp stands for, half a
   tag unit before the sample that closes a clean edge, as the design
-  specification defines it. Measured from the true edge, the means are 0.45 to
-  0.57 tag units at 2 to 10 ps rms (above 0.5 on some channels) and 0.72 to
+  specification defines it. Measured from the true edge, the means are 0.48 to
+  0.64 tag units at 2 to 10 ps rms (above 0.5 on some channels) and 0.72 to
   0.94 at 0 ps. The half unit is common to every channel and cancels in every
   phase and period.
 - The layout spread of the `dd_clk_i` paths is static timing without on-chip
@@ -274,10 +281,10 @@ as `METRIC` lines.
   with i kept, so the first FREQ update drops the last P term in one step. A
   HELPER in FREQ with REF absent searches until its integrator reaches a
   limit.
-- The MAIN acceptance run (`dd_main_lock`) takes the helper clock as exact
-  (HELPER_EXT with HELPER off) rather than from a locked HELPER loop. Both
-  loops locking together is run in `dd_helper_reset`, without the 1,000-beat
-  mean.
+- `dd_main_lock_helper` enables MAIN only after HELPER has locked, so the
+  rule that MAIN enters PHASE only with HELPER locked or HELPER_EXT is
+  checked by the servo's own testbench (`dd_srv_handover`) and not at the top
+  level. The test runs at one seed and one helper offset.
 - H_AVG_SAT and M_AVG_SAT can never be set, because an average step always
   lands between the average and i. Mutation rows M33 (the crossing's data word
   after a destination reset, never read while valid is 0) and M55 (that
