@@ -113,12 +113,20 @@ formal:
 	mkdir -p $(BUILD)/formal
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 
-# a proof that has not ended after FORMAL_LIMIT seconds fails
+# the run time of abc pdr varies from run to run of the same model (the servo
+# proof took 12 to 22 s in eleven of twelve runs and had not ended after 300 s
+# in one), so a proof that has not ended after FORMAL_RETRY seconds is started
+# once more, and one that has not ended after FORMAL_LIMIT seconds then fails
+FORMAL_RETRY ?= 300
 FORMAL_LIMIT ?= 900
 
 formal-%-prove:
-	cd formal && timeout $(FORMAL_LIMIT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby prove > /dev/null \
-	  || (tail -20 $(abspath $(BUILD))/formal/$*/logfile.txt; echo "proof $*: failed or not ended within $(FORMAL_LIMIT) s"; exit 1)
+	@cd formal && for limit in $(FORMAL_RETRY) $(FORMAL_LIMIT); do \
+	  timeout $$limit sby -f -d $(abspath $(BUILD))/formal/$* $*.sby prove > /dev/null; status=$$?; \
+	  test $$status -ne 124 && break; \
+	  echo "proof $*: not ended within $$limit s"; \
+	done; \
+	test $$status -eq 0 || { tail -20 $(abspath $(BUILD))/formal/$*/logfile.txt; echo "proof $*: failed"; exit 1; }
 	@echo "proof $*: pass"
 
 formal-%-reach:
