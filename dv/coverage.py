@@ -16,7 +16,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known, read_lists, read_shortened, with_args
+from run_tests import (SOURCE_SUFFIXES, filelist_sources, read_known, read_lists,
+                       read_shortened, with_args)
 # per block: cover points, the top whose builds bind them, the list of cover
 # points no test reaches, and the file list whose sources are measured
 BLOCKS = {
@@ -33,7 +34,6 @@ OVERRIDES = ROOT / "dv" / "cov" / "overrides.txt"
 OMITTED = ROOT / "dv" / "cov" / "omitted.txt"
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
-SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".vlt")
 RUNTIME_LOCK = threading.Lock()
 
 
@@ -69,29 +69,6 @@ def read_known_unhit(names):
         if name not in names:
             sys.exit(f"{KNOWN_UNHIT.name}: {name} is not a cover point of {relative(COVER_FILE)}")
     return {name: reason for name, (reason,) in entries.items()}
-
-
-def filelist_sources(path, seen=None):
-    # follows -F (relative to the list) and -f (relative to the working folder)
-    seen = seen if seen is not None else set()
-    sources = []
-    path = path.resolve()
-    if path in seen:
-        return sources
-    seen.add(path)
-    words = shlex.split(path.read_text(), comments=True)
-    index = 0
-    while index < len(words):
-        word = words[index]
-        if word in ("-F", "-f") and index + 1 < len(words):
-            base = path.parent if word == "-F" else ROOT
-            sources += filelist_sources(base / words[index + 1], seen)
-            index += 2
-            continue
-        if not word.startswith("-") and not word.startswith("+"):
-            sources.append((path.parent / word).resolve())
-        index += 1
-    return sources
 
 
 def read_exclusions():

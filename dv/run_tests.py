@@ -13,6 +13,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SHORT = ROOT / "dv" / "tests" / "short.txt"
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".vlt")
 
 # runs of about a minute that dv/tests/short.txt leaves at full length, because
 # they run until lock
@@ -56,21 +57,27 @@ def read_known():
     return known
 
 
-def filelist_text(path, seen):
+def filelist_sources(path, seen=None):
     # follows -F (relative to the list) and -f (relative to the working folder)
+    seen = seen if seen is not None else set()
+    sources = []
     path = path.resolve()
     if path in seen:
-        return ""
+        return sources
     seen.add(path)
     words = shlex.split(path.read_text(), comments=True)
-    text = ""
-    for index, word in enumerate(words):
-        previous = words[index - 1] if index else ""
-        if previous in ("-F", "-f"):
-            text += filelist_text((path.parent if previous == "-F" else ROOT) / word, seen)
-        elif not word.startswith(("-", "+")) and word.endswith((".sv", ".svh", ".v", ".vh")):
-            text += (path.parent / word).read_text()
-    return text
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-F", "-f") and index + 1 < len(words):
+            base = path.parent if word == "-F" else ROOT
+            sources += filelist_sources(base / words[index + 1], seen)
+            index += 2
+            continue
+        if not word.startswith("-") and not word.startswith("+"):
+            sources.append((path.parent / word).resolve())
+        index += 1
+    return sources
 
 
 def read_shortened(path, tests):
@@ -92,7 +99,9 @@ def read_shortened(path, tests):
             sys.exit(f"{path.name}:{number}: {name} is in no test list")
 
         # a plusarg that the testbench never reads would leave the run at full length
-        text = filelist_text(ROOT / by_name[name]["filelist"], set())
+        text = "".join(source.read_text() for source in
+                       filelist_sources(ROOT / by_name[name]["filelist"])
+                       if source.suffix in SOURCE_SUFFIXES and source.is_file())
         for word in args:
             key = word[1:].split("=", 1)[0]
             if f'"{key}=' not in text and f'"{key}"' not in text:
