@@ -130,7 +130,8 @@ def main():
 
     if not os.environ.get("SIM_CMD"):
         sys.exit("SIM_CMD is not set (the make include in tools/ sets it)")
-    rows = read_table()
+    table = read_table()
+    rows = table
     if opts.ids != ["all"]:
         wanted = set(opts.ids)
         unknown = wanted - {r["id"] for r in rows}
@@ -177,7 +178,7 @@ def main():
 
     # at most two waivers in each block's rows, judged on the whole table
     for block in ("kfl", "dd"):
-        waived = [r["id"] for r in read_table() if r["waiver"].strip()
+        waived = [r["id"] for r in table if r["waiver"].strip()
                   and not r["waiver"].strip().startswith("equivalent")
                   and r["unit"].startswith("dd_") == (block == "dd")]
         if len(waived) > 2:
