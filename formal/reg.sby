@@ -13,10 +13,11 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS kfl_pkg.sv kfl_reg.sv fv_reg.sv --top fv_reg
+read_slang -DSYNTHESIS kfl_tod_pkg.sv kfl_pkg.sv kfl_reg.sv fv_reg.sv --top fv_reg
 prep -top fv_reg
 
 [files]
+../rtl/kfl_tod_pkg.sv
 ../rtl/kfl_pkg.sv
 ../rtl/kfl_reg.sv
 fv_reg.sv

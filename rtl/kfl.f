@@ -1,3 +1,4 @@
+kfl_tod_pkg.sv
 kfl_pkg.sv
 kfl_rst_sync.sv
 kfl_sync.sv

@@ -286,24 +286,9 @@ package kfl_pkg;
     logic stop;
   } kfl_mode_cmd_t;
 
-  typedef struct packed {
-    logic [TodW-1:0] tps;
-    logic [TodW-1:0] pps_width;
-    logic sec_load;
-    logic [TodW-1:0] sec_value;
-    logic step;
-    logic [TodW-1:0] step_ticks;
-    logic [FineW-1:0] step_fine;
-    logic slew_start;
-    logic slew_stop;
-    logic [TodW-1:0] slew_ticks;
-  } kfl_tod_ctrl_t;
-
-  typedef struct packed {
-    logic [TodW-1:0] sec;
-    logic [TodW-1:0] ticks;
-    logic slew_active;
-  } kfl_tod_stat_t;
+  // the time scale is a library unit with its own package
+  typedef kfl_tod_pkg::kfl_tod_ctrl_t kfl_tod_ctrl_t;
+  typedef kfl_tod_pkg::kfl_tod_stat_t kfl_tod_stat_t;
 
   // status gathered for the register file
   typedef struct packed {

@@ -15,13 +15,14 @@ module kfl_reg
     input  logic                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    // pprot is ignored and only apply is taken from the sequencer events
+    // pprot is ignored, only apply is taken from the sequencer events and the
+    // fraction of the time of day is not read
     input  apb_req_t                   apb_i,
     output apb_rsp_t                   apb_o,
     input  kfl_seq_evt_t               evt_i,
+    input  kfl_tod_stat_t              tod_stat_i,
     // verilator lint_on UNUSEDSIGNAL
     input  kfl_stat_t                  stat_i,
-    input  kfl_tod_stat_t              tod_stat_i,
     input  logic          [NumIrq-1:0] irq_evt_i,
     input  logic                       word_fault_i,
     output kfl_op_cfg_t                cfg_o,

@@ -1,11 +1,8 @@
 module kfl_tod
-  import kfl_pkg::*;
+  import kfl_tod_pkg::*;
 #(
-    parameter kfl_cfg_t CFG = KflCfgDefault,
     parameter type ctrl_t = kfl_tod_ctrl_t,
-    parameter type stat_t = kfl_tod_stat_t,
-    parameter type rreq_t = kfl_rbus_req_t,
-    parameter type rrsp_t = kfl_rbus_rsp_t
+    parameter type stat_t = kfl_tod_stat_t
 ) (
     input  logic                  clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -14,17 +11,18 @@ module kfl_tod
     // verilator lint_on SYNCASYNCNET
     input  ctrl_t                 ctrl_i,
     input  logic                  load_i,
-    input  logic  [CFG.WordW-1:0] word_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // only writes to the slew sink are decoded
-    input  rreq_t                 rbus_i,
-    // verilator lint_on UNUSEDSIGNAL
-    output rrsp_t                 rbus_o,
+    input  logic  [TodWordW-1:0]  word_i,
+    input  logic                  slew_load_i,
+    input  logic  [TodWordW-1:0]  slew_word_i,
     output stat_t                 stat_o,
     output logic                  pps_o,
-    output logic  [CFG.FineW-1:0] pps_fine_o
+    output logic  [TodFineW-1:0]  pps_fine_o
 );
 
+  localparam int unsigned TodW = TodTickW;
+  localparam int unsigned FracW = TodFracW;
+  localparam int unsigned FineW = TodFineW;
+  localparam int unsigned WordW = TodWordW;
   localparam int unsigned SumW = FracW + 2;
   localparam int unsigned PosW = TodW + 2;
   localparam int unsigned FineLsb = FracW - FineW;
@@ -137,8 +135,8 @@ module kfl_tod
     end else begin
       inc_q <= inc_d;
       if (load_i) last_y_q <= word_i;
-      if (rbus_i.wr_valid && rbus_i.wr_addr == OP_SLEW_NEXT) begin
-        slew_next_q <= rbus_i.wr_data[WordW-1:0];
+      if (slew_load_i) begin
+        slew_next_q <= slew_word_i;
       end
       slew_armed_q  <= slew_armed_d;
       slew_active_q <= slew_active_d;
@@ -168,13 +166,18 @@ module kfl_tod
   assign frac_now  = {frac_top[FineW-1:0], frac_q[FineLsb-1:0]};
   assign frac_sum  = {2'b00, frac_now} + {{(SumW - WordW) {inc_d[WordW-1]}}, inc_d};
 
+  // frac_now is the fraction that belongs with the tick count of the next tick
+  logic [TodPhaseW-1:0] frac_pos_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frac_q  <= '0;
-      carry_q <= '0;
+      frac_q     <= '0;
+      carry_q    <= '0;
+      frac_pos_q <= '0;
     end else begin
-      frac_q  <= frac_sum[FracW-1:0];
-      carry_q <= frac_sum[SumW-1:FracW];
+      frac_q     <= frac_sum[FracW-1:0];
+      carry_q    <= frac_sum[SumW-1:FracW];
+      frac_pos_q <= frac_now[FracW-1-:TodPhaseW];
     end
   end
 
@@ -303,10 +306,9 @@ module kfl_tod
     stat_o = '0;
     stat_o.sec = sec_q;
     stat_o.ticks = ticks_q;
+    stat_o.frac = frac_pos_q;
     stat_o.slew_active = slew_armed_q || slew_active_q;
   end
-
-  assign rbus_o = '0;
 
 `ifndef SYNTHESIS
   // pulse length from the wrap, counted independently of pps_left_q

@@ -84,7 +84,8 @@ module kfl_top
   kfl_rbus_rsp_t rbus_lia;
   kfl_rbus_rsp_t rbus_srv;
   kfl_rbus_rsp_t rbus_syn;
-  kfl_rbus_rsp_t rbus_tod;
+  logic slew_load;
+  logic [WordW-1:0] slew_word;
   kfl_rbus_rsp_t rbus_reg;
 
   // reset
@@ -110,9 +111,9 @@ module kfl_top
   assign pslverr_o = apb_rsp.pslverr;
 
   // register bus, each owner drives zero on lanes it does not own
-  assign rbus_rsp.a = rbus_lia.a | rbus_srv.a | rbus_syn.a | rbus_tod.a | rbus_reg.a;
-  assign rbus_rsp.b = rbus_lia.b | rbus_srv.b | rbus_syn.b | rbus_tod.b | rbus_reg.b;
-  assign rbus_rsp.c = rbus_lia.c | rbus_srv.c | rbus_syn.c | rbus_tod.c | rbus_reg.c;
+  assign rbus_rsp.a = rbus_lia.a | rbus_srv.a | rbus_syn.a | rbus_reg.a;
+  assign rbus_rsp.b = rbus_lia.b | rbus_srv.b | rbus_syn.b | rbus_reg.b;
+  assign rbus_rsp.c = rbus_lia.c | rbus_srv.c | rbus_syn.c | rbus_reg.c;
 
   // interrupt sources
   assign irq_evt[IrqLock]     = lock_evt;
@@ -329,21 +330,22 @@ module kfl_top
     .word_sat_o    (stat.word_sat)
   );
 
+  // the slew increment is written by the alu like any other result
+  assign slew_load = rbus_req.wr_valid && rbus_req.wr_addr == OP_SLEW_NEXT;
+  assign slew_word = rbus_req.wr_data[WordW-1:0];
+
   kfl_tod #(
-    .CFG   (CFG),
     .ctrl_t(kfl_tod_ctrl_t),
-    .stat_t(kfl_tod_stat_t),
-    .rreq_t(kfl_rbus_req_t),
-    .rrsp_t(kfl_rbus_rsp_t)
+    .stat_t(kfl_tod_stat_t)
   ) u_tod (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_n),
-    .ctrl_i    (tod_ctrl),
-    .load_i    (syn_out_load_o),
-    .word_i    (syn_out_word_o),
-    .rbus_i    (rbus_req),
-    .rbus_o    (rbus_tod),
-    .stat_o    (tod_stat),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .ctrl_i     (tod_ctrl),
+    .load_i     (syn_out_load_o),
+    .word_i     (syn_out_word_o),
+    .slew_load_i(slew_load),
+    .slew_word_i(slew_word),
+    .stat_o     (tod_stat),
     .pps_o     (pps_o),
     .pps_fine_o(pps_fine_o)
   );

@@ -1,3 +1,4 @@
+../../rtl/kfl_tod_pkg.sv
 ../../rtl/kfl_pkg.sv
 ../../rtl/kfl_mul.sv
 ../../rtl/kfl_arb.sv
