@@ -5,8 +5,9 @@ BUILD    ?= build
 JOBS     ?= $(shell nproc)
 
 # blocks: top, file list, constraints, layout settings and area target; the
-# test lists of the DDMTD block are dv/tests/dd_*.list
-BLOCKS       = kfl dd
+# test lists of the DDMTD block are dv/tests/dd_*.list and those of the GNSS
+# block dv/tests/gnss_*.list
+BLOCKS       = kfl dd gnss
 BLOCK       ?= kfl
 kfl_TOP      = kfl_top
 kfl_RTL      = rtl/kfl.f
@@ -18,6 +19,11 @@ dd_RTL       = rtl/kfl_dd.f
 dd_SDC       = syn/kfl_dd.sdc
 dd_PNR       = pnr/kfl_dd.mk
 dd_AREA      = 5000
+gnss_TOP     = kfl_gnss_top
+gnss_RTL     = rtl/kfl_gnss.f
+gnss_SDC     = syn/kfl_gnss.sdc
+gnss_PNR     = pnr/kfl_gnss.mk
+gnss_AREA    = 5000
 
 TOP       = $($(BLOCK)_TOP)
 RTL_LIST  = $($(BLOCK)_RTL)
@@ -90,8 +96,9 @@ synth:
 
 # line, branch and cover-point coverage of each block in its own folder; every
 # block is measured before the target fails, so one block's failure does not
-# hide the other's figures
-COVERAGE_BLOCKS ?= $(BLOCKS)
+# hide the other's figures. The GNSS block has no cover points yet and is not
+# measured (README, known issues).
+COVERAGE_BLOCKS ?= kfl dd
 
 coverage: loop-tf
 	status=0; for block in $(COVERAGE_BLOCKS); do \

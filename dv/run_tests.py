@@ -21,8 +21,12 @@ LONG_RUNS = {"dd_pull_in_16_fast", "dd_pull_in_16_slow", "dd_pull_in_16_beyond"}
 
 
 def list_block(path):
-    # the DDMTD block's lists are named dd_*.list, every other list is Khojak-FLL's
-    return "dd" if path.name.startswith("dd_") else "kfl"
+    # the DDMTD block's lists are named dd_*.list, the GNSS block's gnss_*.list,
+    # every other list is Khojak-FLL's
+    for block in ("dd", "gnss"):
+        if path.name.startswith(block + "_"):
+            return block
+    return "kfl"
 
 
 def read_lists(names, block=None):
@@ -159,7 +163,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--out", default="build/test")
-    parser.add_argument("--block", choices=["kfl", "dd"], help="only this block's lists")
+    parser.add_argument("--block", choices=["kfl", "dd", "gnss"], help="only this block's lists")
     parser.add_argument("--full", action="store_true", help="ignore dv/tests/short.txt")
     parser.add_argument("--accept", action="store_true",
                         help="only the tests of dv/tests/short.txt, at full length")

@@ -15,6 +15,7 @@ WORK = ROOT / "build" / "mutants" / "draw"
 BLOCK_UNITS = {
     "kfl": ["seq", "acq", "lia", "alu", "srv", "syn", "tod", "reg"],
     "dd": ["dd_cdc", "dd_hctl", "dd_tag", "dd_pd", "dd_mac", "dd_srv", "dd_reg"],
+    "gnss": ["gnss_pps", "gnss_mac", "gnss_srv", "gnss_reg"],
 }
 UNITS = BLOCK_UNITS["kfl"]
 COLUMNS = ["id", "unit", "file", "line", "old_text", "new_text", "class", "test", "waiver"]

@@ -46,6 +46,14 @@ def locate(lines, row):
     return min(hits, key=lambda n: abs(n - number))
 
 
+def unit_block(unit):
+    # units of the DDMTD and GNSS blocks carry the block's prefix
+    for block in ("dd", "gnss"):
+        if unit.startswith(block + "_"):
+            return block
+    return "kfl"
+
+
 def prepare(row, out):
     work = out / row["id"]
     if work.exists():
@@ -177,10 +185,10 @@ def main():
               flush=True)
 
     # at most two waivers in each block's rows, judged on the whole table
-    for block in ("kfl", "dd"):
+    for block in ("kfl", "dd", "gnss"):
         waived = [r["id"] for r in table if r["waiver"].strip()
                   and not r["waiver"].strip().startswith("equivalent")
-                  and r["unit"].startswith("dd_") == (block == "dd")]
+                  and unit_block(r["unit"]) == block]
         if len(waived) > 2:
             print(f"{block}: {len(waived)} waived rows ({' '.join(waived)}), at most two are allowed")
             failing += waived
