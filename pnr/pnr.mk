@@ -11,6 +11,9 @@ dd_GLS_RESET       = tb_dd_reset
 dd_MATCHED_INPUTS  = dd_clk_i
 dd_MATCHED_REG     = g_ch[{bit}].u_tag.u_mix.meta_q
 dd_MATCHED_SPREAD  = 20
+gnss_CLOCKS        = clk_i
+gnss_GLS_TESTS     = gnss_ctl_reg_reset
+gnss_GLS_RESET     = tb_gnss_reset
 
 PNR_DIR      = $(BUILD)/pnr/$(BLOCK)
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(TOP)/base

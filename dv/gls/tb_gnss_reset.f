@@ -1,0 +1,2 @@
+--timescale 1ps/1ps
+tb_gnss_reset.sv
