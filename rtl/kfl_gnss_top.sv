@@ -236,7 +236,7 @@ module kfl_gnss_top
   // From a random start state the internal reset may already be low, so the flops clear only at
   // the first edge; the check starts at the second edge of a reset.
   a_no_load_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !freq_load_o && !pps_o && !pready_o);
+  assert property (@(posedge clk_i) !rst_ni |=> rst_ni || (!freq_load_o && !pps_o && !pready_o));
 
   a_known_outputs :
   assert property (@(posedge clk_i) disable iff (!rst_n)
