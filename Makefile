@@ -78,6 +78,8 @@ loop-tf:
 	python3 dv/model/loop_tf.py --out build/loop_tf/expected.txt
 	python3 dv/ddmtd/dd_loop_tf.py --loop helper --out build/dd_loop_tf/helper.txt
 	python3 dv/ddmtd/dd_loop_tf.py --loop main --out build/dd_loop_tf/main.txt
+	python3 dv/gnss/gnss_loop_tf.py --mode digital --out build/gnss_loop_tf/digital.txt
+	python3 dv/gnss/gnss_loop_tf.py --mode osc --out build/gnss_loop_tf/osc.txt
 
 test: loop-tf
 	python3 dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test
@@ -96,9 +98,8 @@ synth:
 
 # line, branch and cover-point coverage of each block in its own folder; every
 # block is measured before the target fails, so one block's failure does not
-# hide the other's figures. The GNSS block has no cover points yet and is not
-# measured (README, known issues).
-COVERAGE_BLOCKS ?= kfl dd
+# hide another's figures
+COVERAGE_BLOCKS ?= kfl dd gnss
 
 coverage: loop-tf
 	status=0; for block in $(COVERAGE_BLOCKS); do \

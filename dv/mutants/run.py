@@ -62,7 +62,7 @@ def prepare(row, out):
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, work / folder)
     # expected loop responses written by make loop-tf
-    for name in ("loop_tf", "dd_loop_tf"):
+    for name in ("loop_tf", "dd_loop_tf", "gnss_loop_tf"):
         if (ROOT / "build" / name).exists():
             shutil.copytree(ROOT / "build" / name, work / "build" / name)
 
