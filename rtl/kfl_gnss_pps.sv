@@ -489,6 +489,23 @@ module kfl_gnss_pps
     end
   end
 
+  // slot reached by the position, in the output frame, and pulses since the last close
+  tick_t reached_q[3];
+  logic pulse_in_slot_q;
+  logic tracked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reached_q <= '{default: '1};
+      pulse_in_slot_q <= 1'b0;
+    end else begin
+      reached_q <= '{upper ? tod_stat_i.sec : tod_stat_i.sec - 1'b1, reached_q[0], reached_q[1]};
+      pulse_in_slot_q <= (pulse_in_slot_q && !close_valid_o) || pulse_valid_o;
+    end
+  end
+
+  assign tracked = closed_once_q && !rebased_q && !rebase_q[1];
+
   // verilog_format: off
   if (CFG.SyncStages < 2) begin : g_sync
     $error("kfl_gnss_pps: CFG.SyncStages below two");
@@ -505,6 +522,29 @@ module kfl_gnss_pps
   a_pulse_after_close_same_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pulse_valid_o && close_valid_o |-> pulse_o.slot == close_o.slot + 1'b1);
+
+  a_close_at_slot_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tracked |-> (close_valid_o ? close_o.slot == reached_q[2]
+                               : $signed(reached_q[2] - last_close_q) <= 0));
+
+  a_close_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tracked && close_valid_o |-> close_o.slot == last_close_q + 1'b1);
+
+  a_pulse_in_open_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tracked && pulse_valid_o |->
+    pulse_o.slot == (close_valid_o ? close_o.slot : last_close_q) + 1'b1);
+
+  a_one_pulse_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pulse_valid_o |-> !pulse_in_slot_q || close_valid_o);
+
+  a_qerr_use_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pulse_valid_o && pulse_o.qerr_use |-> $past(fresh_q) && $past(qerr_q.err) == pulse_o.qerr
+    && $past(qerr_q.tag) == pulse_o.slot[QTagW-1:0]);
 
   a_ref_moves_on_accept_or_jam :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

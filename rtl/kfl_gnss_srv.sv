@@ -104,6 +104,7 @@ module kfl_gnss_srv
   pulse_t pulse_q;
   logic close_pend_q;
   close_t close_q;
+  logic pulse_older_q;
   logic load_pend_q;
 
   // routine in flight
@@ -241,8 +242,11 @@ module kfl_gnss_srv
 
   always_comb begin
     mac_req_valid_o = '0;
+    // The close port wins the arbiter, so it steps aside while a pulse that came before the close
+    // waits. A pulse one tick ahead of its slot's close can still wait when a change between
+    // routines takes the idle tick.
     if (idle && !boundary) begin
-      mac_req_valid_o[MacPortClose] = close_pend_q || load_pend_q;
+      mac_req_valid_o[MacPortClose] = (close_pend_q || load_pend_q) && !pulse_older_q;
       mac_req_valid_o[MacPortPulse] = pulse_pend_q;
     end
   end
@@ -260,6 +264,7 @@ module kfl_gnss_srv
       pulse_q      <= '0;
       close_pend_q <= 1'b0;
       close_q      <= '0;
+      pulse_older_q <= 1'b0;
       job_q        <= JobIdle;
       job_pulse_q  <= 1'b0;
       job_op_q     <= MOP_LOAD;
@@ -285,6 +290,12 @@ module kfl_gnss_srv
         close_q      <= close_i;
       end else if (grant_close && close_pend_q) begin
         close_pend_q <= 1'b0;
+      end
+
+      if (grant_pulse) begin
+        pulse_older_q <= 1'b0;
+      end else if (close_valid_i && pulse_pend_q) begin
+        pulse_older_q <= 1'b1;
       end
 
       unique case (job_q)
@@ -733,7 +744,31 @@ module kfl_gnss_srv
 
   close_before_later_pulse :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      grant_pulse |-> !close_pend_q);
+      grant_pulse |-> !close_pend_q || pulse_older_q);
+
+  // a loop update needs a pulse that came after the last one
+  logic loop_update;
+  logic pulse_since_update_q;
+
+  assign loop_update = grant_pulse && pulse_op inside {MOP_ACQ, MOP_TRACK};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_since_update_q <= 1'b0;
+    end else if (pulse_valid_i) begin
+      pulse_since_update_q <= 1'b1;
+    end else if (loop_update) begin
+      pulse_since_update_q <= 1'b0;
+    end
+  end
+
+  routine_per_event :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      (!grant_pulse || pulse_pend_q) && (!grant_close || close_pend_q || close_op == MOP_LOAD));
+
+  one_update_per_slot :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      loop_update |-> pulse_since_update_q);
 
   loads_at_routine_end :
   assert property (@(posedge clk_i) disable iff (reset_active)
