@@ -252,3 +252,178 @@ units were built.
      - A system-domain watchdog on REF and FB stamps (WD_TICKS) acts as a
        helper-domain reset on expiry, with HELPER_LOST and the LOS interrupt.
      - ``dd_helper_stop``
+
+GNSS block
+----------
+
+The specification of the GNSS disciplining block was read in the same way
+before its RTL was written. Each finding below was fixed in the
+specification before the units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - At ``TPS`` = 4,096 with a loop gain of 0.07 and te = +100 ticks (time
+       scale ahead), TRACK's P = +Kp·e raised y, so te grew to 107, 115 and on
+       to the clamp and Y_MAX, while ACQUIRE and the jam used the opposite
+       sign.
+     - high
+     - te > 0 means that the time scale is ahead. TRACK uses
+       ``P = -T(Kp, kp, e)`` and ``i - T(Ki, ki, e)`` with unsigned gains,
+       the same sense as ACQUIRE and the jam.
+     - ``gnss_step_digital``, ``gnss_step_osc``, ``gnss_acquire_fast_ahead``,
+       ``gnss_acquire_fast_behind``, ``gnss_acquire_slow_ahead``,
+       ``gnss_acquire_slow_behind``, ``gnss_srv_gains``
+   * - G2
+     - QERR writes paced by the PULSE interrupt: a rejected double pulse
+       raised a PULSE, or an outlier withheld one, so the next pulse took the
+       report of the pulse after it, about 20 ns off in a bridge. With
+       SAW_REQ set one missed write emptied a slot, no routine ran, no PULSE
+       came, and every later slot stayed empty, which held the block in
+       holdover on healthy GNSS.
+     - high
+     - Software writes each report as it arrives, with a 4-bit tag holding
+       the low bits of the slot number of its pulse. Only an accepted pulse
+       with a matching tag consumes QERR, and PULSE only cues the read-back.
+     - ``gnss_ctl_saw_pairing``, ``gnss_ctl_saw_pairing_req`` (late,
+       missing, doubled and wrongly tagged reports, a write in each tick
+       around the qualification tick, a rejected pulse between two reports),
+       ``gnss_sawtooth``
+   * - G3
+     - Holdover exit with te = 60,000 ticks at ``TPS`` = 2^17 and gains of
+       0.07 and 0.0025: i integrated the clamped error, so after 10 pulses the
+       slew was 39% above the clamp rate and te overshot to -12,611 ticks.
+     - medium
+     - i holds while the clamp is active, so a loop far off slews at exactly
+       Kp·clamp. The clamp test runs at ``TPS`` of 2^17 or more, since at
+       4,096 te never reaches the clamp.
+     - ``gnss_hold_clamp_slew``, ``gnss_hold_clamp_jam``, ``gnss_srv_clamp``
+   * - G4
+     - With 2 ns rms of receiver noise the synchronizer sees each edge 0 to 1
+       tick late, 0.5 tick (1.18 ns) on average. A latency removed in whole
+       ticks left the loop nulling a biased te, and the 1PPS output lagged by
+       1.18 ns, outside the ±1 ns bound.
+     - medium
+     - The stamp removes the latency plus half a tick, L·256 + 128 phase
+       units.
+     - ``gnss_sawtooth`` (mean within ±1 ns), ``gnss_ctl_stamps_digital``,
+       ``gnss_ctl_stamps_edge``, ``gnss_ctl_stamps_boundary``
+   * - G5
+     - The fine code of ``kfl_tod`` ignores the 1 + y divisor, an error of up
+       to ``|y|`` tick. At a compressed-time y of 0.016, 13% of the 1PPS edges
+       differed from an exact model by a sixteenth, so the check that holdover
+       makes no phase step could not pass in DIGITAL mode.
+     - medium
+     - The undivided fraction is the specified fine-code rule, with its error
+       of at most ``|y|`` tick stated, and the testbench's edge model applies
+       the same rule.
+     - ``gnss_hold_edges_digital``, ``gnss_hold_edges_osc``
+
+Findings during GNSS design and verification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The GNSS specification was also corrected where building or testing a unit
+showed a case that the reading had not worked through, or that it left open.
+Each correction below came with a change to the design or its models and is
+covered by the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - GF1
+     - The front end's latencies were not stated. Read with the check order,
+       the specification put the counters, TE, SLOT, STATUS.LOS and their
+       interrupt bits one tick after the qualification tick or the close,
+       while the pipelined front end shows them three ticks later.
+     - low
+     - The interface specification gives each register's tick after q, c, an
+       access or a load tick, and the QERR write boundary at q - 2 and q - 1.
+     - ``gnss_ctl_front_timing``, ``gnss_ctl_latency``,
+       ``gnss_ctl_irq_collision``, ``gnss_ctl_saw_pairing``
+   * - GF2
+     - A routine bound of 80 ticks assumed one routine ahead. A pulse of the
+       next slot can wait for a running pulse routine and then a queued
+       window-ending close, 114 ticks.
+     - low
+     - The bound is 114 ticks, and 118 with the changes between routines,
+       under the budget of 256.
+     - ``gnss_srv_order``, ``gnss_srv_latency``, every line of
+       ``dv/tests/gnss_srv.list`` (each load tick checked against 118)
+   * - GF3
+     - A close could reach the servo while the pulse of its own slot still
+       waited, and the close port's priority would run it first. Only
+       software steps in OFF could bring two closes that near, two of them
+       within 80 ticks that together pass a whole second.
+     - low
+     - The order is stated to rest on closes more than 80 ticks apart, and
+       such steps must be at least 80 ticks apart.
+     - ``gnss_srv_order`` (pulses and closes in one tick and behind each
+       other), ``gnss_ctl_slots_step``
+   * - GF4
+     - Setting EN moved ``freq_word_o`` to Y_BIAS in the tick after the
+       change, with no load strobe, so in OSC mode the oscillator would
+       follow a word outside a load.
+     - medium
+     - ``freq_word_o`` and the increment change only in load ticks. The
+       change to ACQUIRE moves the servo's y and its read-back only.
+     - ``gnss_srv_basic``, ``gnss_srv_enable``
+   * - GF5
+     - A slope whose d_new was clipped left D_SAT at 0 while d stood at its
+       limit, and the specification did not say when the saturation bits
+       clear, how "the last y at Y_MAX" reads after Y_MAX is lowered, or that
+       SUM_SAT cannot be reached.
+     - medium
+     - A slope sets D_SAT when d_new or the new d was clipped. The clearing
+       of each bit, the reading y >= Y_MAX and the bound on the sum are
+       stated.
+     - ``gnss_srv_learn_sat``, ``gnss_srv_sat``, ``gnss_hold_sat_iy``,
+       ``gnss_hold_sat_dp``
+   * - GF6
+     - Left open: whether the first slope of each learning run or only the
+       first after reset sets d and raises LEARNED, whether the pulse after a
+       jam counts towards lock, whether a close that waits when EN is cleared
+       gives a second load, and whether the close whose LOS starts HOLDOVER is
+       already a holdover close. The models took one reading and the design
+       another in places.
+     - low
+     - The first slope after reset sets d, later chains filter. The pulse
+       after a jam measures only and moves no lock count. The waiting close
+       runs as the load of Y_BIAS. The close that raises LOS is the first
+       holdover close.
+     - ``gnss_srv_learn``, ``gnss_hold_cut``, ``gnss_srv_jam``,
+       ``gnss_phase_jump``, ``gnss_srv_enable``,
+       ``gnss_hold_edges_digital``, ``gnss_hold_learn``
+   * - GF7
+     - A slew word loaded only in the load tick started a slew one routine
+       late, because the time scale starts a slew from the word it already
+       holds. A SLEW_START of length 0 had no stated outcome.
+     - low
+     - The slew word is also loaded in the tick before the load tick. A slew
+       of length 0 is armed until the next load tick and disarmed there, and
+       EN is refused while it is armed.
+     - ``gnss_ctl_slew_loads``, ``gnss_ctl_slew_empty``
+   * - GF8
+     - A pulse accepted one tick before its slot closes waits while a change
+       between routines (a learned-value write, or a LOAD routine still
+       running) takes the servo's idle tick. The close then arrives, both
+       queues hold an event, and the close port, which wins the arbiter, ran
+       the slot's close routine before its pulse routine.
+     - medium
+     - The close request steps aside while a pulse that came before the
+       close waits, so routines run in the order their events came.
+     - the ``order`` task of ``formal/gnss_srv.sby`` (bounded, depth 8), and
+       the ``pulse_before_close`` and ``close_before_later_pulse``
+       assertions of ``kfl_gnss_srv`` in every GNSS test

@@ -1289,3 +1289,382 @@ an otherwise lightly loaded machine.
 out. The four builds took 78 to 197 s running together, and the longest runs
 were ``dd_sat_helper``, ``dd_tag_limits_high``, ``dd_stamps_jitter`` and
 ``dd_sat_main`` (48 to 55 s each).
+
+GNSS block
+----------
+
+The GNSS disciplining block is tested by four testbenches. ``tb_gnss``
+closes the loop at the top level through an oscillator and a receiver model,
+``tb_gnss_ctl`` drives ``kfl_gnss_top`` over APB with its own pulses and
+checks the registers and the pulse front end, and ``tb_gnss_hold`` checks
+holdover, learning, saturation and every 1PPS edge at the top level. The
+servo and the shared arithmetic unit get a testbench of their own,
+``tb_gnss_srv``. The models are written from the design and interface
+specifications.
+
+Simulation keeps ``clk_i`` at its nominal period (2,353 ps) and maps true
+time onto ticks through the oscillator model (``dv/gnss/kfl_gnss_plant_pkg.sv``),
+which has a frequency offset, linear aging and a temperature step, and in
+OSC mode follows ``freq_word_o`` from each ``freq_load_o`` with a first-order
+settling. The receiver model places each pulse at the true second plus a
+delay, quantized to its own 48 MHz clock with a small offset so that the
+sawtooth hangs in bridges, plus Gaussian noise on fixed seeds, and drives
+``gnss_pps_i`` between clock edges with a programmable width, glitches,
+double pulses, gaps and phase jumps. The software model writes QERR with its
+tag when the receiver reports the next pulse, and can be late, miss, write
+twice or use a wrong tag. Tests compress the second to ``TPS`` = 4,096 ticks,
+or 2^17 where a criterion needs the clamp or a 5 ppm offset, and scale the
+offsets and aging by the compression, so the loop sees per pulse what it
+would see in real time.
+
+The per-pulse model (``dv/gnss/kfl_gnss_model_pkg.sv``) runs the stamp,
+slot, check and QERR rules and the servo arithmetic for each pulse and gives
+the expected te, te_c, mode, lock, y and jams. ``dv/gnss/gnss_loop_tf.py``
+computes the closed-loop step, frequency-step and noise responses of each
+steering mode with SciPy from the same gains, with the sign of the loop as
+te > 0 meaning the time scale is ahead, and writes them to
+``build/gnss_loop_tf``. A test that cannot read its file fails.
+
+Tests are in ``dv/tests/gnss_top.list``. The step, frequency-step and noise
+tests need the responses written by
+``python3 dv/gnss/gnss_loop_tf.py --mode digital --out build/gnss_loop_tf/digital.txt``
+and the same with ``--mode osc``, which ``make loop-tf`` runs before the
+tests.
+The cover points of the block, which ``tb_gnss``, ``tb_gnss_ctl`` and
+``tb_gnss_hold`` reach, are listed under Block coverage below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature or finding
+     - section
+     - tests
+     - checks
+   * - G4, sawtooth acceptance with ±10 ns of sawtooth in bridges and 2 ns
+       rms of receiver noise
+     - Sawtooth correction, 1PPS input
+     - ``gnss_sawtooth``, ``gnss_sawtooth_off``, ``gnss_sawtooth_sign``
+     - locked, over 1,000 pulses the 1PPS output's mean time error against
+       the true second within ±1 ns and its rms under 2 ns, with no SAW_MISS.
+       The same seed with the correction off lies outside at least one bound.
+       The opposite report sign with SAW_SIGN set passes the same bounds over
+       300 pulses
+   * - G1, acquisition from a 5 ppm offset and a 0.3 s phase error at
+       ``TPS`` = 2^17, each sign of both
+     - Servo
+     - ``gnss_acquire_fast_ahead``, ``gnss_acquire_fast_behind``,
+       ``gnss_acquire_slow_ahead``, ``gnss_acquire_slow_behind``,
+       ``gnss_acquire_osc``
+     - exactly one jam and one JAM interrupt, lock within 100 pulses with one
+       LOCK interrupt, then every 1PPS edge within ±10 ns, in DIGITAL mode and
+       in OSC mode
+   * - G1, loop step response in both steering modes
+     - Servo, Steering outputs
+     - ``gnss_step_digital``, ``gnss_step_osc``, ``gnss_step_randinit``
+     - after a receiver delay step while locked, te and y of each pulse
+       within the stated tolerance of the SciPy response
+   * - loop frequency-step response in both steering modes
+     - Servo
+     - ``gnss_freq_step_digital``, ``gnss_freq_step_osc``
+     - after an oscillator frequency step while locked, te of each pulse
+       within the stated tolerance of the SciPy response
+   * - loop noise response in both steering modes
+     - Servo
+     - ``gnss_noise_digital``, ``gnss_noise_osc``
+     - over 3,000 pulses the variance of the 1PPS output and of te each
+       within a tolerance of 3.5 standard deviations of the model's
+   * - phase jump of GNSS time while locked
+     - Pulse checks, TRACK
+     - ``gnss_phase_jump``
+     - OUTLIER_CNT outliers counted, one PHASE_JUMP and one UNLOCK
+       interrupt, ACQUIRE, one jam and relock within 80 pulses
+   * - LOS while locked with HOLD_EN clear
+     - HOLDOVER, Reference and loss of signal
+     - ``gnss_los_track``
+     - LOS after LOS_SLOTS empty slots, i and y hold and the mode stays
+       TRACK
+
+Each test prints its figures as METRIC lines. The time error of the 1PPS
+output is taken at each edge against the true second of the oscillator
+model, and te, te_c, the mode and the lock read back after each pulse
+routine are compared with the per-pulse model.
+
+Control plane and pulse front end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gnss_ctl`` drives ``kfl_gnss_top`` over APB at ``TPS`` = 8,192 with the
+servo OFF, or with gains and thresholds that give known events, so every
+stamp is predicted exactly. Pulses are placed within a tick, so the tick in
+which the synchronizer first samples them is known. The register and front
+end model (``dv/gnss/kfl_gnss_ctl_model_pkg.sv``) is written from the
+interface specification. It holds the register map with masks, reset values
+and access types, applies the byte strobes and the refusal rules to the
+merged word, runs the time scale position from the increments loaded at the
+ports, and applies the stamp rule, the slot rule, the check order, the QERR
+pairing, the counters, LOS and the interrupts with the latencies of the
+interface specification. Every read is compared with the model.
+
+Tests are in ``dv/tests/gnss_ctl.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature or finding
+     - section
+     - tests
+     - checks
+   * - register reset values and ID
+     - Register map
+     - ``gnss_ctl_reg_reset``
+     - every register after reset
+   * - read-write masks, byte strobes, counters cleared by any write, QERR,
+       learned values and partial writes
+     - APB4, Register map
+     - ``gnss_ctl_reg_access``
+     - every read-write register with random data and strobes
+   * - unmapped, misaligned and read-only accesses
+     - APB4
+     - ``gnss_ctl_reg_errors``
+     - PSLVERR with no effect
+   * - each refusal, then the same write where it is allowed
+     - APB4
+     - ``gnss_ctl_refusals``
+     - STEER, EN with a slew, TPS, CMD, SEC_SET, A and D while learning,
+       gain shift, W and LOS_SLOTS
+   * - slews against the load ticks of the OFF close routines, and a slew of
+       length 0
+     - Time scale commands
+     - ``gnss_ctl_slew_loads``, ``gnss_ctl_slew_empty``
+     - SLEW_ACTIVE over a slew of two loads and over slews of one second
+       that end from four ticks before to four ticks after a load, TOD_TICKS
+       against the model, the empty slew armed until the next load tick and
+       disarmed there, EN refused while it is armed
+   * - interrupts
+     - Interrupts
+     - ``gnss_ctl_irq``, ``gnss_ctl_irq_collision``
+     - write-one-to-clear, enables and ``irq_o`` for each source; a clear of
+       IRQ_RAW and of PULSE_CNT in the ticks around the event
+   * - stamps at random positions, servo OFF, DIGITAL with a nonzero Y_BIAS
+       and OSC, both polarities
+     - 1PPS input, Time scale position
+     - ``gnss_ctl_stamps_digital``, ``gnss_ctl_stamps_osc``,
+       ``gnss_ctl_stamps_polarity``
+     - TE, SLOT and TE_C after each PULSE exactly as the stamp rule gives
+   * - stamps near ±TPS/2 and around the close
+     - 1PPS input, Pulses and slots
+     - ``gnss_ctl_stamps_edge``
+     - te and the slot of pulses qualified on either side of a close
+   * - G4, stamps exactly on the edges of te
+     - 1PPS input
+     - ``gnss_ctl_stamps_boundary``
+     - with y = 2^-8 and software steps of single sixteenths, stamps placed
+       on each side of the wrap into te and of the latency term
+   * - MIN_HIGH qualification and glitches
+     - 1PPS input
+     - ``gnss_ctl_min_high``
+     - qualification tick and GLITCH_CNT for widths around MIN_HIGH
+   * - slots across software steps and seconds loads
+     - Pulses and slots, Collisions and ordering
+     - ``gnss_ctl_slots_step``
+     - each slot closes once, watched through EMPTY_CNT, LOS and the slot of
+       each pulse, with steps forward past TPS/2 and back before it
+   * - slots across a jam of each sign
+     - Jam, Collisions and ordering
+     - ``gnss_ctl_jam_forward``, ``gnss_ctl_jam_back``
+     - one close per slot across the jam, the reference moved with it
+   * - double pulse
+     - Pulse checks, Errors
+     - ``gnss_ctl_err_double``
+     - DOUBLE_CNT, slot filled once
+   * - counter saturation
+     - Counters
+     - ``gnss_ctl_count_saturate``
+     - GLITCH_CNT stops at 0xFFFF under one-tick glitches at MIN_HIGH 2
+   * - outliers in TRACK and HOLDOVER
+     - Pulse checks, TRACK, HOLDOVER
+     - ``gnss_ctl_err_outlier_track``, ``gnss_ctl_err_outlier_holdover``
+     - OUTLIER_CNT, OUTLIER_CNT in a row giving PHASE_JUMP and ACQUIRE,
+       outliers restarting the reacquisition count
+   * - EN cleared in HOLDOVER after a holdover close
+     - Modes, Collisions and ordering
+     - ``gnss_ctl_holdover_off``
+     - HOLDOVER by GNSS_OK low, a holdover close, then OFF with LOCKED
+       cleared, and pulses measured again while OFF
+   * - LOS, its clearing and the void reference
+     - Reference and loss of signal
+     - ``gnss_ctl_los``
+     - LOS after LOS_SLOTS empty slots, cleared by the next pulse, a far
+       pulse accepted after LOS
+   * - GNSS_OK low
+     - Pulse checks
+     - ``gnss_ctl_gnss_ok_low``
+     - pulses ignored with no counter, every slot empty
+   * - G2, sawtooth pairing with SAW_REQ clear and set
+     - Sawtooth correction, Collisions and ordering
+     - ``gnss_ctl_saw_pairing``, ``gnss_ctl_saw_pairing_req``
+     - QERR late, missing, written twice, with a wrong tag, and a rejected
+       pulse between two reports: every pulse corrected by its own report or
+       flagged with SAW_MISS, OVERWRITE_CNT, no lock-up; a write in each tick
+       around the qualification tick; te_c exact with SAW_SIGN either way
+   * - reset during traffic and an access in the first tick after it
+     - Reset
+     - ``gnss_ctl_reset_mid``
+     - PREADY, ``freq_load_o`` and ``pps_o`` low while the reset is asserted,
+       reset values after it, traffic resumes
+   * - random initial state
+     - Reset
+     - ``gnss_ctl_rand_init``
+     - every register after reset, then pulses
+   * - routine latency with the shared unit free and busy
+     - Latencies
+     - ``gnss_ctl_latency``
+     - qualification to PULSE and to ``freq_load_o`` in each mode, a pulse
+       right after a close and a close alone, against the stated load ticks
+   * - front end latencies
+     - Latencies
+     - ``gnss_ctl_front_timing``
+     - the tick from which TE, SLOT, the counters, STATUS.LOS and IRQ_RAW show
+       a pulse and a close
+
+Holdover, learning and 1PPS edges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gnss_hold`` runs ``kfl_gnss_top`` on the oscillator and receiver models
+of ``tb_gnss``, with an aging oscillator. Its edge model
+(``dv/gnss/kfl_gnss_edge_pkg.sv``) is an exact integer model of the time
+scale from the increment words seen at the ports, with the 52-bit fraction,
+jams and software steps, and places each 1PPS edge and fine code by the rule
+of the interface specification, without the 1 + y divisor. Every 1PPS edge of
+every test is compared with it. The same package holds the learning model:
+window sums, a, the slope, d with D_SHIFT, the prediction p and the holdover
+y, bit-exact, run on the values read back after each routine.
+
+Tests are in ``dv/tests/gnss_hold.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature or finding
+     - section
+     - tests
+     - checks
+   * - holdover learning acceptance
+     - Learning and holdover
+     - ``gnss_hold_learn``
+     - at least 8 windows learned while locked, learned drift within 5% of the
+       model's aging, then 2,000 slots of holdover with the time error at the
+       end within 10% of ½·D·t², and y equal to the p recursion from the a
+       and d read back, to the LSB, at every slot
+   * - G5, holdover entry and exit with no 1PPS phase step
+     - 1PPS output, HOLDOVER
+     - ``gnss_hold_edges_digital``, ``gnss_hold_edges_osc``
+     - entry by LOS and by GNSS_OK and exit after REACQ_CNT pulses, every
+       1PPS edge equal to the edge model to the fine code, in DIGITAL mode
+       with at least one edge where the divisor changes the fine code, and in
+       OSC mode from a random initial state
+   * - G3, holdover exit far off at ``TPS`` = 2^17
+     - TRACK, HOLDOVER
+     - ``gnss_hold_clamp_slew``, ``gnss_hold_clamp_jam``
+     - with JAM_EN clear, every clamped pulse slews at Kp·clamp and i holds,
+       no overshoot past the far clamp and no jam; with JAM_EN set exactly one
+       jam at the exit and no clamped pulse after it; y does not step at the
+       exit
+   * - saturation of i and y with the error reversing sign
+     - Arithmetic, ACQUIRE
+     - ``gnss_hold_sat_iy``
+     - in ACQUIRE, i and y held at +Y_MAX with I_SAT and Y_SAT as the
+       specification gives them, no wrap, leaving the limit when the
+       frequency error reverses and resting at -Y_MAX after it
+   * - saturation of d and p, a and d written by software
+     - Learning and holdover
+     - ``gnss_hold_sat_dp``
+     - d at its limit with D_SAT under an aging beyond the drift word, and
+       leaving it when the aging reverses; writes of a and d refused while
+       learning runs; a and d loaded near the top with learning off, p and y
+       at their limits in holdover with P_SAT and Y_SAT, and leaving them
+       when software reverses d
+   * - window cut
+     - Learning and holdover
+     - ``gnss_hold_cut``
+     - a window cut by loss of lock, LOS without holdover, holdover, a phase
+       jump with its jam, and a disable is discarded, and the next complete
+       window only sets a
+
+Servo and shared arithmetic unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gnss_srv`` tests ``kfl_gnss_srv`` together with ``kfl_gnss_mac``, wired
+as in ``kfl_gnss_top``. The testbench stands in for the pulse front end and
+the register file. It drives the settings, pulse and close events, outliers,
+LOS and the writes of a and d, and places pulses and closes at random within
+their slots, sometimes in one tick. The reference model
+(``dv/gnss/kfl_gnss_srv_model_pkg.sv``) is written from the Servo, Learning
+and holdover, Load tick and Shared arithmetic sections of the design
+specification. It is bit-exact and runs the queues, the changes between
+routines, the grant, the fixed latency of each routine and its arithmetic.
+At every load tick the testbench compares ``freq_word_o``, the increment and
+slew words, the jam, the events and the status (te_c, y, i, a, d, window
+count, mode, lock and the saturation bits) with the model, and it checks each
+routine's latency from event to load tick against 118 ticks and the budget
+of 256.
+
+Tests are in ``dv/tests/gnss_srv.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``gnss_srv_basic``
+     - OFF, enable, routines in each mode
+   * - ``gnss_srv_gains``
+     - random gains including negative shifts, so the left shifts and their
+       saturation are used
+   * - ``gnss_srv_qerr``
+     - QERR correction of both signs with TICK_RECIP and DELAY
+   * - ``gnss_srv_clamp``
+     - a far-off loop that slews at the clamp's rate with i held
+   * - ``gnss_srv_sat``
+     - i and y at ±Y_MAX with the error reversing sign, Y_MAX of 0
+   * - ``gnss_srv_acquire``
+     - ACQUIRE frequency steps, FREQ_THR and FREQ_CNT, pulses without
+       ``follows``
+   * - ``gnss_srv_jam``
+     - rounding of J around each sixteenth of both signs, the TPS·8 limit at
+       the least TPS, te_c saturated to 40 bits at the widest TPS, a jam on
+       the way out of HOLDOVER, the measuring pulse after a jam
+   * - ``gnss_srv_lock``
+     - lock and unlock runs broken and complete, at the thresholds
+   * - ``gnss_srv_outlier``
+     - outlier runs cut by an accepted pulse, OUTLIER_CNT to PHASE_JUMP,
+       outliers in HOLDOVER
+   * - ``gnss_srv_holdover``
+     - entry by LOS and by GNSS_OK, with and without windows, exit with and
+       without a jam, LOS without HOLD_EN or unlocked
+   * - ``gnss_srv_learn``
+     - windows at W = 2 to 4 with D_SHIFT, the slope chain, cuts by unlock,
+       LOS, LEARN_EN, EN and GNSS_OK, holdover entered mid-window
+   * - ``gnss_srv_learn_sat``
+     - slopes that saturate d, p at both limits, holdover from a prediction
+       beyond Y_MAX
+   * - ``gnss_srv_learn_write``
+     - a and d written while OFF and used in holdover, d alone with no window
+   * - ``gnss_srv_win_count``
+     - the window count held at 65,535 by writes of a while learning is off
+   * - ``gnss_srv_order``
+     - a pulse and a close in one tick, a close behind a pulse routine and a
+       pulse behind a close routine
+   * - ``gnss_srv_settings``
+     - settings written around the grant tick
+   * - ``gnss_srv_enable``
+     - EN set and cleared during routines and while idle
+   * - ``gnss_srv_reset``
+     - reset during routines
+   * - ``gnss_srv_latency``
+     - each routine from an idle unit and behind the other one
+   * - ``gnss_srv_random_1`` to ``_3``, ``gnss_srv_random_reset``
+     - random sequences in every mode with random settings, with resets in
+       the last
+   * - ``gnss_srv_randinit``, ``gnss_srv_randinit_mac``
+     - random sequences from a random initial state of the servo or of the
+       mac
