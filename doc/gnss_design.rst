@@ -738,7 +738,11 @@ routine on.
 
 A slot's pulse routine always runs before its close routine. A pulse and the
 close of the slot before it can arrive in the same tick, and the close is then
-granted first. The order rests on two closes being more than 80 ticks apart,
+granted first. A pulse that arrives before its own slot's close can still be
+waiting when the close arrives, if the servo's idle tick went to a change
+between routines or a LOAD routine was running. The close request then steps
+aside until that pulse is granted, so routines always run in the order of
+their events. The order rests on two closes being more than 80 ticks apart,
 which the slot rule gives, since the position must advance a whole second
 between closes and a jam moves it by less than half a second. Only software
 steps in OFF, two of them within 80 ticks that together pass a whole second,
