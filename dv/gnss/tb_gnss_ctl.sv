@@ -1,0 +1,2040 @@
+`timescale 1ps / 1ps
+
+module tb_gnss_ctl;
+  import kfl_gnss_ctl_model_pkg::*;
+
+  localparam longint Period = 2353;
+  localparam longint FirstRise = 1177;
+  localparam longint HighTime = 1176;
+  localparam int MaxReports = 40;
+  localparam bit [31:0] AllIrq = (32'd1 << NumIrq) - 1;
+
+  // clock and tick numbering
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(FirstRise) clk = 1'b1;
+      #(HighTime) clk = 1'b0;
+    end
+  end
+
+  function automatic longint now_tick();
+    return $time < FirstRise ? 0 : longint'(($time - FirstRise) / Period) + 1;
+  endfunction
+
+  function automatic longint edge_time(longint tick);
+    return FirstRise + (tick - 1) * Period;
+  endfunction
+
+  task automatic at_tick(longint target);
+    forever begin
+      if (now_tick() > target) $fatal(1, "testbench: tick %0d already passed at %0d", target, now_tick());
+      if (now_tick() == target && clk === 1'b0) break;
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_ticks(longint count);
+    at_tick(now_tick() + count);
+  endtask
+
+  // design
+  kfl_apb_if apb (.clk(clk));
+
+  logic gnss_pps;
+  logic irq;
+  logic pps;
+  logic [FineW-1:0] pps_fine;
+  logic [YW-1:0] freq_word;
+  logic freq_load;
+
+  kfl_gnss_top dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .psel_i     (apb.psel),
+      .penable_i  (apb.penable),
+      .pwrite_i   (apb.pwrite),
+      .paddr_i    (apb.paddr),
+      .pwdata_i   (apb.pwdata),
+      .pstrb_i    (apb.pstrb),
+      .pprot_i    (apb.pprot),
+      .prdata_o   (apb.prdata),
+      .pready_o   (apb.pready),
+      .pslverr_o  (apb.pslverr),
+      .irq_o      (irq),
+      .gnss_pps_i (gnss_pps),
+      .pps_o      (pps),
+      .pps_fine_o (pps_fine),
+      .freq_word_o(freq_word),
+      .freq_load_o(freq_load)
+  );
+
+  // checks and the cycle watchdog
+  int errors = 0;
+  int report_total = 0;
+  longint watchdog_ticks = 400_000;
+  string test_name;
+  bit verbose;
+
+  function automatic void fail(string message);
+    errors++;
+    report_total++;
+    if (report_total <= MaxReports) $error("tick %0d: %s", now_tick(), message);
+    else if (report_total == MaxReports + 1) $error("further reports suppressed");
+  endfunction
+
+  always @(posedge clk) begin
+    if (now_tick() > watchdog_ticks)
+      $fatal(1, "watchdog: %s ran past its budget of %0d ticks", test_name, watchdog_ticks);
+  end
+
+  // model and what the monitor counts
+  gnss_ctl_model model;
+  longint release_tick = -1;
+  bit edge_level;
+  bit level_before;
+  bit prev_pps;
+  longint reads_checked;
+  longint errs_checked;
+  longint pps_edges;
+  longint load_count;
+  longint last_load_tick;
+  longint reset_ticks_checked;
+
+  bit skip_compare;
+
+  always @(posedge clk) edge_level <= gnss_pps;
+
+  task automatic check_access();
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit expect_err;
+    bit [31:0] expect_data;
+    bit [31:0] mask;
+    write = apb.pwrite;
+    addr = apb.paddr;
+    data = apb.pwdata;
+    strb = apb.pstrb;
+    expect_err = model.refused(write, addr, data, strb);
+    errs_checked++;
+    if (apb.pslverr !== expect_err)
+      fail($sformatf("%s %s: pslverr %b, model %b", write ? "write" : "read", model.name(addr), apb.pslverr,
+                     expect_err));
+    if (!write) begin
+      if (expect_err) begin
+        if (apb.prdata !== 32'h0) fail($sformatf("refused read of %s returned 0x%08h", model.name(addr), apb.prdata));
+      end else begin
+        model.expected_read(addr, expect_data, mask);
+        if (skip_compare) mask = 0;
+        if (mask != 0) reads_checked++;
+        if ((apb.prdata & mask) !== (expect_data & mask)) begin
+          fail($sformatf("read %s 0x%08h, model 0x%08h (compared bits 0x%08h)", model.name(addr), apb.prdata,
+                         expect_data, mask));
+        end
+        model.read_side_effects(addr);
+      end
+    end else if (!expect_err) begin
+      model.write(addr, data, strb);
+    end
+  endtask
+
+  int traced_pulses;
+  int traced_closes;
+  int traced_jams;
+  longint traced_loads;
+  kfl_gnss_mode_e traced_mode;
+  bit traced_los;
+  bit traced_locked;
+
+  task automatic trace_model();
+    while (traced_pulses < model.pulses.size()) begin
+      $display("trace %0d: pulse te %0d slot %0d accepted %b ignored %b double %b outlier %b saw_miss %b qerr_use %b",
+               now_tick(), model.pulses[traced_pulses].te, model.pulses[traced_pulses].slot,
+               model.pulses[traced_pulses].accepted, model.pulses[traced_pulses].ignored,
+               model.pulses[traced_pulses].double_pulse, model.pulses[traced_pulses].outlier,
+               model.pulses[traced_pulses].saw_miss, model.pulses[traced_pulses].qerr_use);
+      traced_pulses++;
+    end
+    while (traced_closes < model.closes.size()) begin
+      $display("trace %0d: close slot %0d, empty run %0d, los %b", now_tick(), model.closes[traced_closes],
+               model.empty_run, model.los);
+      traced_closes++;
+    end
+    while (traced_jams < model.jams.size()) begin
+      $display("trace %0d: jam %0d sixteenths", now_tick(), model.jams[traced_jams]);
+      traced_jams++;
+    end
+    if (model.loads != traced_loads) begin
+      $display("trace %0d: load, word 0x%012h, te_c %0d", now_tick(), freq_word, model.te_c_read);
+      traced_loads = model.loads;
+    end
+    if (model.mode != traced_mode || model.los != traced_los || model.locked != traced_locked)
+      $display("trace %0d: mode %s locked %b los %b", now_tick(), model.mode.name(), model.locked, model.los);
+    traced_mode = model.mode;
+    traced_los = model.los;
+    traced_locked = model.locked;
+  endtask
+
+  task automatic observe();
+    longint t;
+    string problem;
+    t = now_tick();
+
+    if (rst_n !== 1'b1) begin
+      reset_ticks_checked++;
+      if (apb.pready !== 1'b0) fail("pready_o high while rst_ni is asserted");
+      if (freq_load !== 1'b0) fail("freq_load_o high while rst_ni is asserted");
+      if (pps !== 1'b0) fail("pps_o high while rst_ni is asserted");
+      if (irq !== 1'b0) fail("irq_o high while rst_ni is asserted");
+    end
+
+    if (t == release_tick) begin
+      model.release_reset(t);
+    end else if (model.running && rst_n === 1'b1) begin
+      model.tick(t, level_before, freq_load === 1'b1, sext(longint'(freq_word), YW), problem);
+      if (problem != "") fail(problem);
+      if (freq_load === 1'b1) begin
+        load_count++;
+        last_load_tick = t;
+      end
+    end
+    level_before = t == release_tick ? 1'b0 : edge_level;
+
+    // irq_o shows this tick's IRQ_RAW and IRQ_EN, before this tick's access acts
+    if (model.running && irq !== model.irq_line())
+      fail($sformatf("irq_o %b, model %b (IRQ_RAW 0x%03h, IRQ_EN 0x%03h)", irq, model.irq_line(), model.irq_raw,
+                     model.rw[RegIrqEn]));
+
+    if (verbose && model.running) trace_model();
+
+    if (model.running && apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1) check_access();
+
+    if (model.running) begin
+      if (model.tod.pps_rise) begin
+        pps_edges++;
+        if (!(pps === 1'b1 && !prev_pps) || pps_fine !== 4'(model.tod.pps_fine))
+          fail($sformatf("1PPS rise with fine %0d expected, seen pps %b (before %b) fine %0d", model.tod.pps_fine,
+                         pps, prev_pps, pps_fine));
+      end else if (pps === 1'b1 && !prev_pps) fail("1PPS rise that the time scale model does not make");
+      if (pps !== model.tod.pps()) fail($sformatf("pps_o %b, model %b", pps, model.tod.pps()));
+    end
+
+    if (model.running) model.tod.end_of_tick();
+    prev_pps = pps === 1'b1;
+  endtask
+
+  always @(negedge clk) if ($time >= FirstRise) observe();
+
+  // bus accesses
+  bit last_err;
+
+  task automatic wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    logic err;
+    apb.transfer(1'b1, addr, data, strb, unused, err);
+    last_err = err;
+  endtask
+
+  task automatic rd(bit [11:0] addr, output bit [31:0] data);
+    logic [31:0] value;
+    logic err;
+    apb.transfer(1'b0, addr, '0, '0, value, err);
+    data = value;
+    last_err = err;
+  endtask
+
+  task automatic rd_only(bit [11:0] addr);
+    bit [31:0] unused;
+    rd(addr, unused);
+  endtask
+
+  // the test's own expectation on top of the model's
+  task automatic wr_expect(bit [11:0] addr, bit [31:0] data, bit refused, string what);
+    wr(addr, data);
+    if (last_err !== refused) fail($sformatf("%s: pslverr %b, expected %b", what, last_err, refused));
+  endtask
+
+  // an access whose access phase falls in a given tick
+  task automatic wr_at(longint access_tick, bit [11:0] addr, bit [31:0] data);
+    at_tick(access_tick - 2);
+    wr(addr, data);
+  endtask
+
+  // a read in a given access tick, which the test judges itself
+  task automatic rd_at(longint access_tick, bit [11:0] addr, output bit [31:0] data);
+    at_tick(access_tick - 2);
+    skip_compare = 1'b1;
+    rd(addr, data);
+    skip_compare = 1'b0;
+  endtask
+
+  // reset
+  task automatic apply_reset(longint low_ticks);
+    rst_n = 1'b0;
+    release_tick = -1;
+    model.running = 0;
+    wait_ticks(low_ticks);
+    rst_n = 1'b1;
+    release_tick = now_tick() + 2;
+    at_tick(release_tick);
+  endtask
+
+  // pulses on gnss_pps_i, as active levels before the polarity
+  bit pol;
+  int pulses_driven;
+
+  task automatic drive_level(bit active);
+    gnss_pps = active ^ pol;
+  endtask
+
+  // a pulse rising within tick rise_tick, which the synchronizer first samples at the next edge
+  task automatic raw_pulse(longint rise_tick, longint offset, longint width_ticks);
+    fork
+      begin
+        // verilator lint_off ZERODLY
+        #(edge_time(rise_tick) + offset - $time);
+        drive_level(1'b1);
+        #(width_ticks * Period);
+        // verilator lint_on ZERODLY
+        drive_level(1'b0);
+      end
+    join_none
+    pulses_driven++;
+  endtask
+
+  // detection tick whose stamp gives te, found on the model's position with the increment held
+  function automatic longint detect_tick_for(longint te);
+    longint tps_units;
+    longint target;
+    longint guess;
+    longint phase;
+    tps_units = model.tps() * 256;
+    target = te + 384;
+    if (target < 0) target += tps_units;
+    if (target >= tps_units) target -= tps_units;
+    // model.now is the last tick the monitor has seen, which may be one behind now_tick()
+    guess = (target - model.tod.phase()) / 256;
+    if (guess < 6) guess += model.tps();
+    guess -= 3;
+    for (longint m = guess; m < guess + 8; m++) begin
+      phase = model.tod.predict_phase(m);
+      if (phase >= target && phase - target < 256 + 256) return model.now + m;
+    end
+    return model.now + guess;
+  endfunction
+
+  // a pulse whose stamp is te, in the first place after at least a few ticks from now
+  task automatic pulse_te(longint te, longint width_ticks, output longint detect);
+    longint offset;
+    detect = detect_tick_for(te);
+    offset = 200 + longint'($urandom_range(0, 1900));
+    raw_pulse(detect - 2, offset, width_ticks);
+  endtask
+
+  // settings most tests start from
+  task automatic setup_basic(bit [31:0] tps, bit [15:0] min_high, bit [3:0] los_slots);
+    wr(RegTps, tps);
+    wr(RegPpsWidth, 32'd64);
+    wr(RegPulseCfg, (32'(los_slots) << LosSlotsLsb) | 32'(min_high));
+    wr(RegIrqEn, AllIrq);
+    wr(RegCtrl, 32'd1 << CtrlGnssOk);
+  endtask
+
+  // wait until no routine waits, and a few ticks for their interrupt bits
+  task automatic wait_routines(longint limit);
+    longint start;
+    start = now_tick();
+    while (model.routines.size() > 0) begin
+      if (now_tick() - start > limit) begin
+        fail($sformatf("%0d routines still waiting after %0d ticks", model.routines.size(), limit));
+        break;
+      end
+      @(negedge clk);
+      #1;
+    end
+    wait_ticks(4);
+  endtask
+
+  // software polls IRQ_RAW for PULSE, as a handler would see it
+  task automatic wait_pulse_irq();
+    bit [31:0] raw;
+    longint start;
+    start = now_tick();
+    do begin
+      rd(RegIrqRaw, raw);
+      if (now_tick() - start > 400) begin
+        fail("no PULSE within 400 ticks of the detection");
+        break;
+      end
+    end while (!raw[IrqPulse]);
+  endtask
+
+  task automatic read_pulse_regs();
+    rd_only(RegTeHi);
+    rd_only(RegTeLo);
+    rd_only(RegTeHi);
+    rd_only(RegSlot);
+    rd_only(RegTecLo);
+    rd_only(RegTecHi);
+    rd_only(RegStatus);
+    rd_only(RegIrqRaw);
+  endtask
+
+  task automatic read_counters();
+    for (int c = 0; c < NumCounters; c++) rd_only(RegGlitchCnt + 12'(4 * c));
+  endtask
+
+  task automatic clear_irq(bit [31:0] bits = AllIrq);
+    wr(RegIrqRaw, bits);
+  endtask
+
+  // tick of the next slot close, from the model's position with the increment held
+  function automatic longint next_close_tick();
+    longint half;
+    longint ticks;
+    half = model.tps() / 2;
+    ticks = model.tod.ticks;
+    if (ticks < half) return model.now + (half - ticks);
+    return model.now + (model.tps() - ticks) + half;
+  endfunction
+
+  task automatic wait_close();
+    longint closes;
+    closes = longint'(model.closes.size());
+    while (longint'(model.closes.size()) == closes) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic expect_mode(kfl_gnss_mode_e mode, string what);
+    bit [31:0] status;
+    rd(RegStatus, status);
+    if (model.mode != mode) fail($sformatf("%s: model mode %s, test expects %s", what, model.mode.name(), mode.name()));
+    if (status[1:0] !== mode) fail($sformatf("%s: STATUS 0x%08h, expected mode %s", what, status, mode.name()));
+  endtask
+
+  task automatic expect_counter(int counter, longint value, string what);
+    bit [31:0] data;
+    rd(RegGlitchCnt + 12'(4 * counter), data);
+    if (data !== 32'(value)) fail($sformatf("%s: counter %0d reads %0d, expected %0d", what, counter, data, value));
+  endtask
+
+  task automatic expect_irq(int irq_bit, bit value, string what);
+    bit [31:0] data;
+    rd(RegIrqRaw, data);
+    if (data[irq_bit] !== value) fail($sformatf("%s: IRQ_RAW[%0d] %b, expected %b", what, irq_bit, data[irq_bit], value));
+  endtask
+
+  // a pulse at te in the slot that opens at the next close, then its routine
+  task automatic pulse_in_next_slot(longint te, longint width = 16);
+    longint detect;
+    wait_close();
+    wait_ticks(4);
+    pulse_te(te, width, detect);
+    at_tick(detect + width + 4);
+    wait_routines(1000);
+  endtask
+
+  // a pulse whose synchronizer output rises in a given tick
+  task automatic pulse_detected_at(longint detect, longint width = 16);
+    raw_pulse(detect - 2, 200 + longint'($urandom_range(0, 1900)), width);
+  endtask
+
+  task automatic read_all();
+    foreach (model.map[i]) rd_only(model.map[i].addr);
+  endtask
+
+  // servo running in OSC mode, where y never moves the time scale
+  task automatic setup_servo(bit jam_en, bit [7:0] freq_cnt, bit [7:0] lock_cnt, bit [7:0] outlier_cnt,
+                             bit [7:0] reacq_cnt, bit [31:0] win, bit hold_en);
+    wr(RegWin, win);
+    wr(RegFreq, (32'(freq_cnt) << FreqCntLsb) | 32'h00FF_FFFF);
+    wr(RegCounts, (32'(reacq_cnt) << ReacqCntLsb) | (32'(outlier_cnt) << OutlierCntLsb) | (32'd2 << UnlockCntLsb) |
+       32'(lock_cnt));
+    wr(RegLockThr, 32'h00FF_FFFF);
+    wr(RegUnlockThr, 32'h00FF_FFFF);
+    wr(RegJamThr, 32'd0);
+    wr(RegKp, 32'd1000);
+    wr(RegKi, 32'd10);
+    wr(RegKf, 32'd100);
+    wr(RegYMaxLo, 32'hFFFF_FFFF);
+    wr(RegYMaxHi, 32'h0000_0FFF);
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'(jam_en) << CtrlJamEn) | (32'(hold_en) << CtrlHoldEn));
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'(jam_en) << CtrlJamEn) | (32'(hold_en) << CtrlHoldEn) |
+       (32'd1 << CtrlEn));
+    wait_ticks(8);
+  endtask
+
+  // register reset values and the ID
+  task automatic test_reg_reset();
+    bit [31:0] data;
+    watchdog_ticks = 20_000;
+    read_all();
+    rd(RegId, data);
+    if (data !== GnssBlockId) fail($sformatf("ID 0x%08h, expected 0x%08h", data, GnssBlockId));
+    foreach (model.map[i]) begin
+      if (model.map[i].addr inside {RegILo, RegIHi, RegYLo, RegYHi, RegALo, RegAHi, RegDLo, RegDHi, RegWinCount,
+                                    RegTeLo, RegTeHi, RegTecLo, RegTecHi, RegSlot, RegStatus, RegIrqRaw}) begin
+        rd(model.map[i].addr, data);
+        if (data !== 32'h0) fail($sformatf("%s reads 0x%08h after reset, expected 0", model.map[i].name, data));
+      end
+    end
+    $display("METRIC registers=%0d", model.map.size());
+  endtask
+
+  // read-write masks and byte strobes
+  task automatic test_reg_access();
+    bit [31:0] data;
+    bit [3:0] strb;
+    longint writes;
+    watchdog_ticks = 60_000;
+    writes = 0;
+    foreach (model.map[i]) begin
+      if (model.map[i].access != AccRw || model.map[i].addr inside {RegCtrl, RegTps}) continue;
+      for (longint k = 0; k < 6; k++) begin
+        data = $urandom();
+        strb = k == 0 ? 4'hF : 4'($urandom_range(0, 15));
+        wr(model.map[i].addr, data, strb);
+        rd_only(model.map[i].addr);
+        writes++;
+      end
+      wr(model.map[i].addr, 32'hFFFF_FFFF);
+      rd_only(model.map[i].addr);
+      wr(model.map[i].addr, 32'h0);
+      rd_only(model.map[i].addr);
+    end
+
+    // TPS far above any position the time scale has reached, then back
+    for (longint k = 0; k < 4; k++) begin
+      wr(RegTps, 32'h0100_0000 | $urandom(), k == 0 ? 4'hF : 4'hC | 4'($urandom_range(0, 3)));
+      rd_only(RegTps);
+      writes++;
+    end
+    wr(RegTps, 32'd8192);
+    rd_only(RegTps);
+
+    // CTRL without EN and POL, so nothing starts and no edge appears
+    for (longint k = 0; k < 8; k++) begin
+      data = $urandom() & ~((32'd1 << CtrlEn) | (32'd1 << CtrlPol));
+      wr(RegCtrl, data, 4'($urandom_range(1, 15)));
+      rd_only(RegCtrl);
+      writes++;
+    end
+    wr(RegCtrl, 32'h0);
+
+    // counters clear on any write, QERR shows the last write
+    for (int c = 0; c < NumCounters; c++) begin
+      wr(RegGlitchCnt + 12'(4 * c), $urandom(), 4'($urandom_range(1, 15)));
+      rd_only(RegGlitchCnt + 12'(4 * c));
+    end
+    wr(RegQerr, 32'h0A02_1234);
+    rd_only(RegQerr);
+    wr(RegQerr, 32'h0503_FFFF);
+    rd_only(RegQerr);
+    for (int k = 0; k < 6; k++) begin
+      wr(RegQerr, $urandom(), 4'($urandom_range(1, 14)));
+      wait_ticks(2);
+      rd_only(RegQerr);
+    end
+    rd_only(RegStatus);
+    rd_only(RegCmd);
+    rd_only(RegSecSet);
+
+    // learned values, written while learning is not running
+    wr(RegALo, 32'h89AB_CDEF);
+    wr(RegAHi, 32'h0000_8123);
+    rd_only(RegALo);
+    rd_only(RegAHi);
+    rd_only(RegWinCount);
+    wr(RegDLo, 32'h1357_9BDF);
+    wr(RegDHi, 32'h0000_7FFE);
+    rd_only(RegDLo);
+    rd_only(RegDHi);
+    rd_only(RegStatus);
+    rd(RegAHi, data);
+    if (data !== 32'hFFFF_8123) fail($sformatf("A_HI 0x%08h, expected the sign-extended 0xFFFF8123", data));
+
+    // partial writes keep the servo's bytes
+    wr(RegALo, 32'h0000_0055, 4'h1);
+    wr(RegAHi, 32'h0000_0042, 4'h1);
+    wait_ticks(4);
+    rd_only(RegALo);
+    rd_only(RegAHi);
+    rd_only(RegWinCount);
+    expect_irq(IrqLearned, 1'b0, "a write of d sets LEARNED without an interrupt");
+    read_all();
+    $display("METRIC rw_writes=%0d", writes);
+  endtask
+
+  // unmapped addresses and writes to read-only registers
+  task automatic test_reg_errors();
+    bit [11:0] unmapped[$];
+    bit [31:0] data;
+    longint refused_count;
+    watchdog_ticks = 30_000;
+    setup_basic(8192, 3, 3);
+    refused_count = 0;
+    unmapped = '{12'h0DC, 12'h0E0, 12'h0FC, 12'h100, 12'h200, 12'h400, 12'h800, 12'hFFC};
+    foreach (unmapped[i]) begin
+      wr_expect(unmapped[i], 32'hFFFF_FFFF, 1'b1, $sformatf("write to unmapped 0x%03h", unmapped[i]));
+      rd(unmapped[i], data);
+      if (last_err !== 1'b1 || data !== 32'h0)
+        fail($sformatf("read of unmapped 0x%03h: pslverr %b, data 0x%08h", unmapped[i], last_err, data));
+      refused_count += 2;
+    end
+    foreach (model.map[i]) begin
+      if (model.map[i].access != AccRo) continue;
+      wr_expect(model.map[i].addr, 32'hFFFF_FFFF, 1'b1, $sformatf("write to read-only %s", model.map[i].name));
+      rd_only(model.map[i].addr);
+      refused_count++;
+    end
+    read_all();
+    $display("METRIC refused_accesses=%0d", refused_count);
+  endtask
+
+  // each refusal of the register rules, then the same write where it is allowed
+  task automatic test_refusals();
+    bit [31:0] ctrl_run;
+    bit [31:0] data;
+    watchdog_ticks = 200_000;
+
+    // TPS range, while the time scale is still below the new second
+    wr_expect(RegTps, 32'd4095, 1'b1, "TPS 4095");
+    wr_expect(RegTps, 32'h0000_0FFF, 1'b1, "TPS 0xFFF");
+    wr_expect(RegTps, 32'd4096, 1'b0, "TPS 4096");
+    wr_expect(RegTps, 32'h0000_0000, 1'b1, "TPS 0");
+    wr(RegTps, 32'h0000_0FFF, 4'h2);
+    if (last_err !== 1'b1) fail("TPS byte write that leaves 0xF00 not refused");
+    wr_expect(RegTps, 32'd8192, 1'b0, "TPS 8192");
+    wr(RegPpsWidth, 32'd64);
+    wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | 32'd3);
+    wr(RegIrqEn, AllIrq);
+
+    // field ranges
+    wr_expect(RegKp, 32'h2F00_0001, 1'b1, "KP shift -17");
+    wr_expect(RegKp, 32'h3000_0001, 1'b0, "KP shift -16");
+    wr_expect(RegKi, 32'h2000_0001, 1'b1, "KI shift -32");
+    wr_expect(RegKf, 32'h1F00_0001, 1'b0, "KF shift 31");
+    wr_expect(RegLearn, 32'h0000_0301, 1'b1, "LEARN W 1");
+    wr_expect(RegLearn, 32'h0000_0311, 1'b1, "LEARN W 17");
+    wr_expect(RegLearn, 32'h0000_0302, 1'b0, "LEARN W 2");
+    wr_expect(RegLearn, 32'h0000_0310, 1'b0, "LEARN W 16");
+    wr_expect(RegPulseCfg, 32'h0000_0003, 1'b1, "LOS_SLOTS 0");
+    wr_expect(RegPulseCfg, 32'h0001_0003, 1'b0, "LOS_SLOTS 1");
+    wr(RegPulseCfg, 32'h0000_0003, 4'h1);
+    if (last_err !== 1'b0) fail("PULSE_CFG byte write keeping LOS_SLOTS refused");
+    wr(RegPulseCfg, 32'h0000_0003, 4'h4);
+    if (last_err !== 1'b1) fail("PULSE_CFG byte write clearing LOS_SLOTS not refused");
+    wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | 32'd3);
+    rd(RegCtrl + 12'd1, data);
+    if (last_err !== 1'b1) fail("read of CTRL + 1 not refused");
+    wr_expect(RegCtrl + 12'd2, 32'hFFFF_FFFF, 1'b1, "write to CTRL + 2");
+    rd_only(RegCtrl);
+
+    // learned values while OFF
+    wr_expect(RegALo, 32'h1000, 1'b0, "A_LO while OFF");
+    wr_expect(RegAHi, 32'h0, 1'b0, "A_HI while OFF");
+
+    // EN alone makes the servo not off, before the mode moves
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlEn));
+    wr_expect(RegTps, 32'd8192, 1'b1, "TPS right after EN");
+    wr_expect(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlEn) | (32'd1 << CtrlSteer), 1'b1,
+              "STEER right after EN");
+    wr(RegCtrl, 32'd1 << CtrlGnssOk);
+    wait_ticks(20);
+    expect_mode(GM_OFF, "EN cleared with no routine");
+
+    // servo running
+    setup_servo(1'b0, 1, 1, 3, 2, 32'h00FF_FFFF, 1'b0);
+    expect_mode(GM_ACQUIRE, "after EN");
+    ctrl_run = model.rw[RegCtrl];
+    wr_expect(RegCtrl, ctrl_run & ~(32'd1 << CtrlSteer), 1'b1, "STEER change while ACQUIRE");
+    wr_expect(RegCtrl, ctrl_run | (32'd1 << CtrlHoldEn), 1'b0, "CTRL change keeping STEER while ACQUIRE");
+    wr_expect(RegCtrl, ctrl_run, 1'b0, "CTRL back");
+    wr_expect(RegTps, 32'd8192, 1'b1, "TPS while ACQUIRE");
+    wr_expect(RegCmd, 32'h1 << CmdTodStep, 1'b1, "CMD.TOD_STEP while ACQUIRE");
+    wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b1, "CMD.SLEW_START while ACQUIRE");
+    wr_expect(RegCmd, 32'h1 << CmdSlewStop, 1'b1, "CMD.SLEW_STOP while ACQUIRE");
+    wr_expect(RegSecSet, 32'd77, 1'b1, "SEC_SET while ACQUIRE");
+
+    // learning: TRACK, locked, LEARN_EN
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10);
+    expect_mode(GM_TRACK, "after the frequency count");
+    if (!model.locked) fail("testbench: the model did not lock");
+    wr(RegCtrl, ctrl_run | (32'd1 << CtrlLearnEn));
+    pulse_in_next_slot(256 * 10);
+    rd(RegStatus, data);
+    if (!data[StatLearning]) fail("STATUS.LEARNING low with TRACK, lock and LEARN_EN");
+    wr_expect(RegALo, 32'h2000, 1'b1, "A_LO while learning");
+    wr_expect(RegAHi, 32'h1, 1'b1, "A_HI while learning");
+    wr_expect(RegDLo, 32'h2000, 1'b1, "D_LO while learning");
+    wr_expect(RegDHi, 32'h1, 1'b1, "D_HI while learning");
+    wr(RegCtrl, ctrl_run);
+    pulse_in_next_slot(256 * 10);
+    wr_expect(RegALo, 32'h2000, 1'b0, "A_LO with learning stopped while TRACK");
+    wr_expect(RegAHi, 32'h0, 1'b0, "A_HI with learning stopped while TRACK");
+    wr_expect(RegDLo, 32'h2000, 1'b0, "D_LO with learning stopped while TRACK");
+    wr_expect(RegDHi, 32'h1, 1'b0, "D_HI with learning stopped while TRACK");
+
+    // OFF again: the same writes are taken
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlEn));
+    wait_routines(2000);
+    wait_ticks(20);
+    expect_mode(GM_OFF, "after EN cleared");
+    wr_expect(RegCtrl, ctrl_run & ~(32'd1 << CtrlEn) & ~(32'd1 << CtrlSteer), 1'b0, "STEER change while OFF");
+    wr_expect(RegStepTicks, 32'd0, 1'b0, "STEP_TICKS");
+    wr_expect(RegStepFine, 32'd0, 1'b0, "STEP_FINE");
+    wr_expect(RegCmd, 32'h1 << CmdTodStep, 1'b0, "CMD.TOD_STEP while OFF");
+    wait_ticks(4);
+    rd(RegTodTicks, data);
+    wr_expect(RegSecSet, 32'd77, 1'b0, "SEC_SET while OFF");
+    wait_ticks(4);
+    rd_only(RegTodTicks);
+    rd_only(RegTodSec);
+    if (model.tod.ticks < model.tps() - 20) wr_expect(RegTps, 32'd8192, 1'b0, "TPS while OFF");
+
+    // slew armed, then running: EN refused; after SLEW_STOP and after the end, taken
+    wr(RegSlewRate, 32'd0);
+    wr(RegSlewTicks, 32'd100_000);
+    wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b0, "CMD.SLEW_START while OFF");
+    wait_ticks(4);
+    rd(RegStatus, data);
+    if (!data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE low with a slew armed");
+    wr_expect(RegCtrl, model.rw[RegCtrl] | (32'd1 << CtrlEn), 1'b1, "EN with a slew armed");
+    wait_close();
+    wait_routines(1000);
+    rd(RegStatus, data);
+    if (!data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE low with a slew running");
+    wr_expect(RegCtrl, model.rw[RegCtrl] | (32'd1 << CtrlEn), 1'b1, "EN with a slew running");
+    wr_expect(RegCmd, 32'h1 << CmdSlewStop, 1'b0, "CMD.SLEW_STOP while OFF");
+    wait_ticks(4);
+    rd(RegStatus, data);
+    if (data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE high after SLEW_STOP");
+    wr(RegSlewTicks, 32'd3000);
+    wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b0, "CMD.SLEW_START, short");
+    wait_close();
+    wait_routines(1000);
+    wr_expect(RegCtrl, model.rw[RegCtrl] | (32'd1 << CtrlEn), 1'b1, "EN with a short slew running");
+    wait_ticks(3100);
+    rd(RegStatus, data);
+    if (data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE high after the slew's length");
+    wr_expect(RegCtrl, model.rw[RegCtrl] | (32'd1 << CtrlEn), 1'b0, "EN after the slew ended");
+    wait_ticks(8);
+    expect_mode(GM_ACQUIRE, "EN after the slew");
+    read_all();
+  endtask
+
+  // a slew of length 0, armed until the next load, which starts nothing
+  task automatic test_slew_empty();
+    bit [31:0] data;
+    watchdog_ticks = 100_000;
+    setup_basic(8192, 3, 15);
+    wr(RegSlewRate, 32'h7FFF_FFFF);
+    wr(RegSlewTicks, 32'd0);
+    wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b0, "CMD.SLEW_START with SLEW_TICKS 0");
+    wait_ticks(4);
+    rd(RegStatus, data);
+    wait_close();
+    wait_routines(1000);
+    rd(RegStatus, data);
+    if (data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE high after the load of an empty slew");
+    wait_close();
+    wait_routines(1000);
+    read_all();
+  endtask
+
+  // slews that meet the load ticks of the OFF close routines
+  task automatic test_slew_loads();
+    bit [31:0] data;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 3, 15);
+    wr(RegSlewRate, 32'h7FFF_FFFF);
+
+    // a slew over two more loads
+    wr(RegSlewTicks, 32'd20_000);
+    wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b0, "CMD.SLEW_START over two loads");
+    for (int k = 0; k < 3; k++) begin
+      wait_close();
+      wait_routines(1000);
+      rd_only(RegTodTicks);
+      rd(RegStatus, data);
+      if (!data[StatSlewActive]) fail($sformatf("STATUS.SLEW_ACTIVE low at load %0d of the slew", k));
+    end
+    wait_close();
+    wait_routines(1000);
+    rd(RegStatus, data);
+    if (data[StatSlewActive]) fail("STATUS.SLEW_ACTIVE high after the slew's length");
+
+    // slews of about one second, ending from four ticks before to four after the next load
+    for (int offset = -4; offset <= 4; offset++) begin
+      wr(RegSlewTicks, 8192 + offset);
+      wr_expect(RegCmd, 32'h1 << CmdSlewStart, 1'b0, "CMD.SLEW_START of one second");
+      wait_close();
+      wait_routines(1000);
+      wait_close();
+      wait_routines(1000);
+      wait_ticks(8);
+      rd_only(RegTodTicks);
+      rd(RegStatus, data);
+      if (data[StatSlewActive]) fail($sformatf("STATUS.SLEW_ACTIVE high after a slew of %0d ticks", 8192 + offset));
+    end
+    read_all();
+  endtask
+
+  // write-one-to-clear, enables and the interrupt line
+  task automatic test_irq();
+    bit [31:0] data;
+    watchdog_ticks = 150_000;
+    setup_basic(8192, 3, 2);
+    wr(RegIrqEn, 32'h0);
+
+    // PULSE and SAW_MISS from a pulse without a report, LOS from two empty slots
+    pulse_in_next_slot(256 * 100);
+    rd(RegIrqRaw, data);
+    if (data[IrqPulse] !== 1'b1 || data[IrqSawMiss] !== 1'b1) fail($sformatf("IRQ_RAW 0x%03h after a pulse", data));
+    if (irq !== 1'b0) fail("irq_o high with IRQ_EN clear");
+    rd_only(RegIrqStatus);
+    wr(RegIrqEn, 32'h1 << IrqSawMiss);
+    wait_ticks(3);
+    if (irq !== 1'b1) fail("irq_o low with SAW_MISS raw and enabled");
+    rd_only(RegIrqStatus);
+    wr(RegIrqRaw, 32'h1 << IrqPulse);
+    wait_ticks(3);
+    if (irq !== 1'b1) fail("irq_o low after clearing another bit");
+    rd_only(RegIrqRaw);
+
+    // a W1C on an unstrobed byte lane and a zero write leave the bits
+    wr(RegIrqRaw, 32'h1 << IrqSawMiss, 4'hD);
+    rd_only(RegIrqRaw);
+    wr(RegIrqRaw, 32'h0);
+    rd_only(RegIrqRaw);
+    wr(RegIrqRaw, 32'h1 << IrqSawMiss);
+    wait_ticks(3);
+    if (irq !== 1'b0) fail("irq_o high after its only bit was cleared");
+    rd_only(RegIrqRaw);
+
+    // LOS
+    wr(RegIrqEn, 32'h1 << IrqLos);
+    while (!model.los) begin
+      @(negedge clk);
+      #1;
+    end
+    wait_ticks(6);
+    rd(RegIrqRaw, data);
+    if (!data[IrqLos]) fail("LOS not raised after two empty slots");
+    if (irq !== 1'b1) fail("irq_o low with LOS raw and enabled");
+    rd_only(RegStatus);
+    wr(RegIrqEn, 32'h0);
+    wait_ticks(3);
+    if (irq !== 1'b0) fail("irq_o high after IRQ_EN cleared");
+    wr(RegIrqEn, AllIrq);
+    wr(RegIrqRaw, AllIrq);
+    rd_only(RegIrqRaw);
+    rd_only(RegIrqStatus);
+    wait_ticks(3);
+    if (irq !== 1'b0) fail("irq_o high with every bit cleared");
+
+    // LOS stays as a status bit while its interrupt bit is cleared, and falls on the next pulse
+    rd(RegStatus, data);
+    if (!data[StatLos]) fail("STATUS.LOS low during loss of signal");
+    pulse_in_next_slot(256 * 100);
+    rd(RegStatus, data);
+    if (data[StatLos]) fail("STATUS.LOS high after an accepted pulse");
+    read_all();
+  endtask
+
+  // a W1C write in the tick in which an event sets the same bit
+  task automatic test_irq_collision();
+    bit [31:0] data;
+    longint close_tick;
+    longint delta;
+    longint outcome[int];
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 1);
+    for (delta = -3; delta <= 4; delta++) begin
+      // an accepted pulse clears LOS, then the next empty slot raises it
+      pulse_in_next_slot(256 * 100);
+      wr(RegIrqRaw, 32'h1 << IrqLos);
+      close_tick = next_close_tick();
+      if (model.slot_filled) close_tick += model.tps();
+      wr_at(close_tick + model.lat.front_event + model.lat.front_irq - 1 + delta, RegIrqRaw, 32'h1 << IrqLos);
+      wait_ticks(8);
+      rd(RegIrqRaw, data);
+      outcome[int'(delta)] = longint'(data[IrqLos]);
+      if (delta == 0 && data[IrqLos] !== model.lat.event_wins)
+        fail($sformatf("W1C in the tick LOS is set: IRQ_RAW.LOS %b, the event must %s", data[IrqLos],
+                       model.lat.event_wins ? "win" : "lose"));
+    end
+    foreach (outcome[d]) $display("collision offset %0d: LOS bit %0d", d, outcome[d]);
+    $display("METRIC w1c_collision_bit=%0d", outcome[0]);
+
+    // the same for PULSE, set by the servo in the tick after the load tick
+    for (delta = -1; delta <= 1; delta++) begin
+      longint detect;
+      longint load_tick;
+      wait_close();
+      wait_routines(1000);
+      clear_irq();
+      detect = model.now + 100;
+      load_tick = detect + model.min_high() - 1 + model.lat.front_event + PulseOffLatency.event_to_load;
+      pulse_detected_at(detect);
+      wr_at(load_tick + delta, RegIrqRaw, 32'h1 << IrqPulse);
+      wait_ticks(8);
+      rd(RegIrqRaw, data);
+      if (model.pulse_done_ticks.size() == 0 || model.pulse_done_ticks[$] != load_tick)
+        fail($sformatf("PULSE routine did not load in tick %0d", load_tick));
+      if (delta <= 0 && data[IrqPulse] !== 1'b1)
+        fail($sformatf("W1C %0d ticks from the PULSE load tick cleared the bit", delta));
+      if (delta > 0 && data[IrqPulse] !== 1'b0)
+        fail($sformatf("W1C %0d ticks after the PULSE load tick left the bit", delta));
+    end
+
+    // a counter cleared in the tick its event counts reads 1
+    for (delta = -1; delta <= 1; delta++) begin
+      longint detect;
+      longint event_tick;
+      wait_close();
+      wait_routines(1000);
+      detect = model.now + 100;
+      event_tick = detect + model.min_high() - 1 + model.lat.front_event;
+      pulse_detected_at(detect);
+      wr_at(event_tick + delta, RegPulseCnt, 32'h0);
+      wait_ticks(8);
+      rd(RegPulseCnt, data);
+      if (data !== (delta <= 0 ? 32'd1 : 32'd0))
+        fail($sformatf("PULSE_CNT %0d after a clear %0d ticks from its event, expected %0d", data, delta,
+                       delta <= 0 ? 1 : 0));
+    end
+  endtask
+
+  // stamps at random positions with the servo OFF
+  task automatic stamps(int count, bit osc, longint bias, bit polarity);
+    longint te;
+    longint span;
+    watchdog_ticks = 60_000 + longint'(count) * 20_000;
+    pol = polarity;
+    gnss_pps = pol;
+    setup_basic(8192, 3, 15);
+    wr(RegYBiasLo, 32'(bias));
+    wr(RegYBiasHi, 32'(bias >>> 32));
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'(osc) << CtrlSteer) | (32'(polarity) << CtrlPol));
+    wr(RegDelay, 32'h00FF_F000);
+    span = model.tps() * 128 - 256 * 40;
+    for (int k = 0; k < count; k++) begin
+      longint detect;
+      te = longint'($urandom_range(0, 32'(2 * span))) - span;
+      wait_close();
+      wait_ticks(4);
+      pulse_te(te, 16, detect);
+      at_tick(detect);
+      wait_pulse_irq();
+      read_pulse_regs();
+      clear_irq(32'h1 << IrqPulse);
+      wait_routines(1000);
+    end
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    rd_only(RegTodTicks);
+    rd_only(RegTodSec);
+    read_counters();
+    $display("METRIC stamps_checked=%0d", count);
+  endtask
+
+  // pulses with their stamps close to the edges of the second
+  task automatic test_stamps_edge();
+    longint targets[$];
+    longint half;
+    watchdog_ticks = 600_000;
+    setup_basic(8192, 3, 15);
+    wr(RegYBiasLo, 32'h5678_9ABC);
+    wr(RegYBiasHi, 32'h0000_0003);
+    half = model.tps() * 128;
+    for (longint k = 0; k < 8; k++) begin
+      targets.push_back(half - 256 * 3 + 96 * k);
+      targets.push_back(-half + 64 * k);
+    end
+    // around the close, the pulse qualifies on either side of it
+    for (longint k = 0; k < 6; k++) targets.push_back(half - 256 * (6 - k) - 100);
+    foreach (targets[i]) begin
+      wait_close();
+      wait_ticks(4);
+      begin
+        longint detect;
+        if (targets[i] < 0) begin
+          // the place is just after this close, so the pulse goes a whole second later
+          wait_ticks(model.tps() / 4);
+        end
+        pulse_te(targets[i], 16, detect);
+        at_tick(detect + 20);
+      end
+      wait_routines(1000);
+      clear_irq(32'h1 << IrqPulse);
+      read_pulse_regs();
+      read_counters();
+    end
+    $display("METRIC edge_stamps=%0d", targets.size());
+  endtask
+
+  // stamps exactly on the edges of te: with y = 2^-8 the position gains 257 phase units a tick
+  // and no fraction below them, so a software step of j sixteenths can place any stamp exactly
+  task automatic test_stamps_boundary();
+    longint units;
+    longint targets[$];
+    longint target;
+    longint phase_now;
+    longint found_k;
+    longint found_j;
+    longint need;
+    bit [31:0] data;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 15);
+    wr(RegYBiasLo, 32'h0000_0000);
+    wr(RegYBiasHi, 32'h0000_1000);
+    wait_close();
+    wait_routines(1000);
+    wait_close();
+    wait_routines(1000);
+    units = model.tps() * 256;
+    targets = '{-model.tps() * 128, model.tps() * 128 - 1, -model.tps() * 128 + 1, 0, -1, model.tps() * 128 - 256};
+    foreach (targets[i]) begin
+      wait_close();
+      wait_routines(1000);
+      if (model.tod.inc_prev != (longint'(1) <<< 44) || model.tod.inc_now != (longint'(1) <<< 44))
+        fail("testbench: the increment is not 2^-8");
+      if ((model.tod.frac & ((longint'(1) <<< 44) - 1)) != 0) fail("testbench: fraction below a phase unit");
+      target = targets[i] + 384;
+      if (target < 0) target += units;
+      phase_now = model.tod.phase();
+      found_k = -1;
+      found_j = 0;
+      for (longint k = 40; k < 40 + model.tps(); k++) begin
+        need = (target - phase_now - 257 * k) % units;
+        if (need < 0) need += units;
+        if (need % 16 == 0 && need / 16 < 257) begin
+          found_k = k;
+          found_j = need / 16;
+          break;
+        end
+      end
+      if (found_k < 0) begin
+        fail($sformatf("testbench: no place for te %0d", targets[i]));
+        continue;
+      end
+      found_k += model.now;
+      wr(RegStepTicks, 32'(found_j / 16));
+      wr(RegStepFine, 32'(found_j % 16));
+      wr(RegCmd, 32'h1 << CmdTodStep);
+      if (model.now + 4 > found_k) fail("testbench: the step comes after the pulse");
+      pulse_detected_at(found_k);
+      at_tick(found_k + 10);
+      wait_routines(1000);
+      if (model.pulses[$].te != targets[i])
+        fail($sformatf("testbench: the model stamps %0d, aimed at %0d", model.pulses[$].te, targets[i]));
+      rd(RegTeLo, data);
+      if (data !== 32'(targets[i])) fail($sformatf("TE_LO 0x%08h for a pulse at te %0d", data, targets[i]));
+      read_pulse_regs();
+    end
+    $display("METRIC boundary_stamps=%0d", targets.size());
+  endtask
+
+  // MIN_HIGH qualification and glitches
+  task automatic test_min_high();
+    longint detect;
+    longint glitches;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 5, 15);
+    glitches = 0;
+    for (longint k = 0; k < 4; k++) begin
+      wait_close();
+      wait_ticks(100);
+      detect = now_tick() + 200;
+      pulse_detected_at(detect, 4);
+      glitches++;
+      pulse_detected_at(detect + 20, 1);
+      glitches++;
+      pulse_detected_at(detect + 40, 5 + k);
+      at_tick(detect + 60);
+      wait_routines(1000);
+      read_pulse_regs();
+      read_counters();
+    end
+    expect_counter(CntGlitch, glitches, "glitches at MIN_HIGH 5");
+
+    // MIN_HIGH 1 and 0 both take a pulse one tick wide
+    for (int setting = 1; setting >= 0; setting--) begin
+      wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | setting);
+      wait_close();
+      wait_ticks(100);
+      detect = now_tick() + 100;
+      pulse_detected_at(detect, 1);
+      at_tick(detect + 10);
+      wait_routines(1000);
+      read_pulse_regs();
+      read_counters();
+    end
+
+    // a pulse that drops one tick short, then a long one in the same slot
+    wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | 32'd12);
+    wait_close();
+    wait_ticks(100);
+    detect = now_tick() + 100;
+    pulse_detected_at(detect, 11);
+    pulse_detected_at(detect + 30, 12);
+    at_tick(detect + 60);
+    wait_routines(1000);
+    read_pulse_regs();
+    read_counters();
+    // POL written while a pulse waits for qualification: dropped, no glitch, no edge
+    wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | 32'd40);
+    wait_close();
+    wait_ticks(100);
+    detect = model.now + 100;
+    pulse_detected_at(detect, 60);
+    wr_at(detect + 10, RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlPol));
+    at_tick(detect + 150);
+    read_pulse_regs();
+    read_counters();
+    wr(RegCtrl, 32'd1 << CtrlGnssOk);
+    wait_ticks(100);
+    wait_routines(1000);
+    read_pulse_regs();
+    read_counters();
+    $display("METRIC glitches=%0d", model.counters[CntGlitch]);
+  endtask
+
+  // every slot closes once across software steps and seconds loads
+  task automatic software_step(longint position, bit [31:0] step);
+    wr(RegStepTicks, step);
+    wr(RegStepFine, 32'd0);
+    while (model.tod.ticks != position - 2) begin
+      @(negedge clk);
+      #1;
+    end
+    wr(RegCmd, 32'h1 << CmdTodStep);
+  endtask
+
+  task automatic test_slots_step();
+    longint empties;
+    longint detect_step;
+    longint half;
+    bit [31:0] data;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 2);
+    half = model.tps() / 2;
+
+    // forward past TPS/2: the slot closes in the step's tick, once
+    pulse_in_next_slot(256 * 50);
+    rd(RegEmptyCnt, data);
+    empties = longint'(data);
+    wait_close();
+    software_step(half - 300, 600);
+    wait_ticks(10);
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties + 1) fail($sformatf("EMPTY %0d after a step forward past TPS/2, expected %0d", data, empties + 1));
+    rd_only(RegStatus);
+    wait_close();
+    wait_ticks(10);
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties + 2) fail($sformatf("EMPTY %0d a second later, expected %0d", data, empties + 2));
+    rd_only(RegStatus);
+    rd_only(RegIrqRaw);
+
+    // back before TPS/2 after the close: no second close
+    pulse_in_next_slot(256 * 50);
+    rd(RegEmptyCnt, data);
+    empties = longint'(data);
+    wait_close();
+    software_step(half + 300, -600);
+    wait_ticks(700);
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties) fail($sformatf("EMPTY %0d after a step back before TPS/2, expected %0d", data, empties));
+    begin
+      longint detect;
+      pulse_te(256 * 50, 16, detect);
+      at_tick(detect + 20);
+      wait_routines(1000);
+      wait_close();
+      wait_routines(1000);
+    end
+    read_pulse_regs();
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties) fail($sformatf("EMPTY %0d after the next pulse, expected %0d", data, empties));
+
+    // across the second, both ways, with pulses in the slots around
+    wait_close();
+    software_step(model.tps() - 100, 400);
+    pulse_in_next_slot(256 * 20);
+    read_pulse_regs();
+    wait_close();
+    software_step(200, -500);
+    pulse_in_next_slot(-256 * 20);
+    read_pulse_regs();
+    read_counters();
+
+    // seconds loads before and after TPS/2, forward and back
+    wait_close();
+    while (model.tod.ticks != 1000) begin
+      @(negedge clk);
+      #1;
+    end
+    wr(RegSecSet, 32'd1000);
+    pulse_in_next_slot(256 * 30);
+    read_pulse_regs();
+    wait_ticks(100);
+    wr(RegSecSet, 32'd2000);
+    pulse_in_next_slot(256 * 30);
+    read_pulse_regs();
+    wait_ticks(100);
+    wr(RegSecSet, 32'd5);
+    pulse_in_next_slot(-256 * 30);
+    read_pulse_regs();
+    rd_only(RegTodTicks);
+    rd_only(RegTodSec);
+    read_counters();
+    rd_only(RegStatus);
+
+    // a seconds load after the close re-bases to the new second itself
+    wait_close();
+    wait_routines(1000);
+    rd(RegEmptyCnt, data);
+    empties = longint'(data);
+    wr(RegSecSet, 32'd3000);
+    wait_ticks(10);
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties) fail($sformatf("EMPTY %0d after SEC_SET past TPS/2, expected %0d", data, empties));
+    pulse_in_next_slot(256 * 30);
+    read_pulse_regs();
+    rd(RegSlot, data);
+    if (data != 3002) fail($sformatf("SLOT %0d after SEC_SET 3000 past TPS/2, expected 3002", data));
+
+    // a step from below TPS/2 across the end of the second: half a tick of fraction first, so the
+    // largest step allowed carries the position past the wrap
+    wait_close();
+    wait_routines(1000);
+    wr(RegStepTicks, 32'd0);
+    wr(RegStepFine, 32'd8);
+    wr(RegCmd, 32'h1 << CmdTodStep);
+    wait_ticks(4);
+    if (model.tod.frac != (longint'(1) <<< 51)) fail("testbench: no half tick of fraction after the fine step");
+    rd(RegEmptyCnt, data);
+    empties = longint'(data);
+    wr(RegStepTicks, 32'(model.tps() / 2 - 1));
+    wr(RegStepFine, 32'd15);
+    // access in tick n + 2, so the step is added in the update from X(n + 3) = TPS/2 - 1/2
+    while (model.tod.ticks != model.tps() / 2 - 4) begin
+      @(negedge clk);
+      #1;
+    end
+    wr(RegCmd, 32'h1 << CmdTodStep);
+    wait_ticks(10);
+    if (model.tod.ticks > 20) fail($sformatf("testbench: the step left the position at tick %0d", model.tod.ticks));
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties + 1)
+      fail($sformatf("EMPTY %0d after a step across the end of the second, expected %0d", data, empties + 1));
+    pulse_te(256 * 100, 16, detect_step);
+    at_tick(detect_step + 20);
+    wait_routines(1000);
+    read_pulse_regs();
+    wait_close();
+    wait_routines(1000);
+    rd(RegEmptyCnt, data);
+    if (longint'(data) != empties + 1)
+      fail($sformatf("EMPTY %0d after the next close, expected %0d", data, empties + 1));
+    read_counters();
+
+    // slot numbers across the wrap of the seconds count
+    wait_close();
+    wait_routines(1000);
+    wr(RegSecSet, 32'hFFFF_FFFE);
+    for (int k = 0; k < 3; k++) begin
+      pulse_in_next_slot(256 * 40);
+      read_pulse_regs();
+    end
+    rd(RegSlot, data);
+    if (data != 32'h0000_0002) fail($sformatf("SLOT 0x%08h after the seconds wrap, expected 2", data));
+    read_counters();
+
+    // a pulse qualified just before, in and just after the close tick
+    for (longint offset = -1; offset <= 1; offset++) begin
+      longint close_tick;
+      longint slot_open;
+      wait_close();
+      wait_routines(1000);
+      close_tick = next_close_tick();
+      slot_open = (model.last_closed + 1) & 64'hFFFF_FFFF;
+      pulse_detected_at(close_tick + offset - model.min_high() + 1);
+      at_tick(close_tick + 40);
+      wait_routines(1000);
+      rd(RegSlot, data);
+      if (data != 32'(offset < 0 ? slot_open : slot_open + 1))
+        fail($sformatf("pulse qualified %0d ticks from the close in slot %0d, expected %0d", offset, data,
+                       offset < 0 ? slot_open : slot_open + 1));
+      read_pulse_regs();
+    end
+    $display("METRIC closes=%0d", model.closes.size());
+  endtask
+
+  // a jam of each sign in ACQUIRE, with pulses at a fixed true time
+  task automatic jam_slots(bit forward);
+    longint period;
+    longint first_detect;
+    longint te;
+    longint empties;
+    bit [31:0] data;
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 3, 15);
+    period = model.tps();
+    setup_servo(1'b1, 2, 2, 3, 2, 256 * 64, 1'b0);
+
+    // the place in the second, read where the pulses would fall with no jam
+    te = forward ? -(model.tps() * 128 - 256 * 20) : model.tps() * 128 - 256 * 8;
+    wait_close();
+    wait_ticks(4);
+    first_detect = detect_tick_for(te);
+    for (longint k = 0; k < 7; k++) begin
+      if (k == 1) begin
+        rd(RegEmptyCnt, data);
+        empties = longint'(data);
+      end
+      pulse_detected_at(first_detect + k * period);
+      at_tick(first_detect + k * period + 24);
+      wait_routines(1000);
+      clear_irq(32'h1 << IrqPulse);
+      read_pulse_regs();
+      read_counters();
+      rd_only(RegTodTicks);
+      rd_only(RegTodSec);
+    end
+    if (model.jams.size() != 1) fail($sformatf("testbench: the model made %0d jams, expected 1", model.jams.size()));
+    rd(RegIrqRaw, data);
+    if (!data[IrqJam]) fail("no JAM interrupt");
+    expect_counter(CntOutlier, 0, "outliers after the jam");
+    expect_counter(CntEmpty, empties, "empty slots across the jam");
+    expect_counter(CntDouble, 0, "double pulses across the jam");
+    expect_mode(GM_TRACK, "after the jam");
+    if (model.jams.size() > 0) $display("METRIC jam_sixteenths=%0d", model.jams[0]);
+  endtask
+
+  // a counter stops at 0xFFFF: one-tick glitches at MIN_HIGH 2
+  task automatic test_count_saturate();
+    bit [31:0] data;
+    longint glitches;
+    watchdog_ticks = 700_000;
+    setup_basic(8192, 2, 15);
+    wait_ticks(20);
+    glitches = 65_540;
+    for (longint k = 0; k < glitches; k++) begin
+      #(Period / 2 + 7);
+      drive_level(1'b1);
+      #(Period);
+      drive_level(1'b0);
+      #(Period * 2 - Period / 2 - 7);
+    end
+    wait_ticks(10);
+    pulses_driven += int'(glitches);
+    rd(RegGlitchCnt, data);
+    if (data !== 32'h0000_FFFF) fail($sformatf("GLITCH_CNT 0x%08h after %0d glitches, expected 0xFFFF", data, glitches));
+    read_counters();
+    wr(RegGlitchCnt, 32'h0);
+    rd(RegGlitchCnt, data);
+    if (data !== 32'h0) fail($sformatf("GLITCH_CNT 0x%08h after the clear", data));
+    $display("METRIC glitches_driven=%0d", glitches);
+  endtask
+
+  // second pulse in a slot
+  task automatic test_err_double();
+    longint detect;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 3, 15);
+    for (longint k = 0; k < 3; k++) begin
+      wait_close();
+      wait_ticks(200);
+      detect = now_tick() + 100;
+      pulse_detected_at(detect);
+      pulse_detected_at(detect + 300 + 100 * k);
+      if (k == 2) pulse_detected_at(detect + 1000);
+      at_tick(detect + 1100);
+      wait_routines(1000);
+      read_pulse_regs();
+      read_counters();
+    end
+    expect_counter(CntDouble, 4, "double pulses");
+    expect_counter(CntPulses, 3, "accepted pulses");
+  endtask
+
+  // outliers in TRACK, and OUTLIER_CNT in a row
+  task automatic test_err_outlier_track();
+    bit [31:0] data;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 15);
+    setup_servo(1'b0, 1, 1, 3, 2, 1000, 1'b0);
+    for (longint k = 0; k < 4; k++) pulse_in_next_slot(256 * 10);
+    expect_mode(GM_TRACK, "before the outliers");
+    clear_irq();
+    pulse_in_next_slot(256 * 10 + 3000);
+    pulse_in_next_slot(256 * 10 - 3000);
+    read_counters();
+    expect_mode(GM_TRACK, "after two outliers");
+    pulse_in_next_slot(256 * 10 + 300);
+    pulse_in_next_slot(256 * 10 + 3300);
+    pulse_in_next_slot(256 * 10 - 2700);
+    expect_mode(GM_TRACK, "after two outliers following an accepted pulse");
+    pulse_in_next_slot(256 * 10 + 3300);
+    wait_ticks(20);
+    rd(RegIrqRaw, data);
+    if (!data[IrqPhaseJump]) fail("no PHASE_JUMP after OUTLIER_CNT outliers");
+    if (!data[IrqUnlock]) fail("no UNLOCK with the phase jump");
+    expect_mode(GM_ACQUIRE, "after the phase jump");
+    expect_counter(CntOutlier, 5, "outliers");
+    read_pulse_regs();
+    pulse_in_next_slot(256 * 40);
+    read_pulse_regs();
+    read_counters();
+
+    // back to TRACK, then the window edge: with y = 0 every te is 128 modulo 256
+    for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+    expect_mode(GM_TRACK, "before the window edge");
+    wr(RegCounts, (32'd2 << ReacqCntLsb) | (32'd100 << OutlierCntLsb) | (32'd2 << UnlockCntLsb) | 32'd1);
+    wr(RegWin, 32'd256 * 4);
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 14);
+    pulse_in_next_slot(256 * 10);
+    expect_counter(CntOutlier, 5, "|te - ref| equal to WIN");
+    wr(RegWin, 32'd256 * 4 - 1);
+    pulse_in_next_slot(256 * 14);
+    expect_counter(CntOutlier, 6, "|te - ref| one above WIN");
+    wr(RegWin, 32'd256 * 4);
+    pulse_in_next_slot(256 * 6);
+    expect_counter(CntOutlier, 6, "|te - ref| equal to WIN below the reference");
+
+    // an outlier, then a good pulse in the same slot: the second is a double pulse
+    begin
+      longint detect;
+      longint doubles;
+      bit [31:0] double_count;
+      rd(RegDoubleCnt, double_count);
+      doubles = longint'(double_count);
+      wait_close();
+      wait_ticks(20);
+      detect = detect_tick_for(-256 * 40);
+      pulse_detected_at(detect);
+      at_tick(detect + 20);
+      pulse_te(256 * 6, 16, detect);
+      at_tick(detect + 40);
+      wait_routines(1000);
+      read_pulse_regs();
+      expect_counter(CntDouble, doubles + 1, "good pulse after an outlier in the same slot");
+      expect_counter(CntOutlier, 7, "outlier before the good pulse");
+    end
+    read_counters();
+  endtask
+
+  // outliers in HOLDOVER, entered with GNSS_OK low
+  task automatic test_err_outlier_holdover();
+    bit [31:0] data;
+    bit [31:0] ctrl_run;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 15);
+    setup_servo(1'b0, 1, 1, 3, 3, 1000, 1'b1);
+    for (longint k = 0; k < 4; k++) pulse_in_next_slot(256 * 10);
+    rd(RegStatus, data);
+    if (!data[StatLocked]) fail("not locked before holdover");
+    ctrl_run = model.rw[RegCtrl];
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlGnssOk));
+    wait_close();
+    wait_routines(1000);
+    expect_mode(GM_HOLDOVER, "GNSS_OK low");
+    expect_irq(IrqHoldover, 1'b1, "holdover entry");
+    wr(RegCtrl, ctrl_run);
+    pulse_in_next_slot(256 * 10 + 3000);
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10 - 3000);
+    expect_mode(GM_HOLDOVER, "an outlier restarts the count");
+    expect_counter(CntOutlier, 2, "outliers in holdover");
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 10);
+    wait_ticks(20);
+    expect_irq(IrqRecover, 1'b1, "after REACQ_CNT pulses");
+    expect_mode(GM_TRACK, "after recovery");
+    read_counters();
+    read_pulse_regs();
+
+    // holdover through LOS: the reference is void, so a far pulse is taken, then checked against
+    wr(RegPulseCfg, (32'd2 << LosSlotsLsb) | 32'd3);
+    clear_irq();
+    while (!model.los) begin
+      @(negedge clk);
+      #1;
+    end
+    wait_routines(1000);
+    wait_ticks(10);
+    expect_mode(GM_HOLDOVER, "LOS");
+    expect_irq(IrqHoldover, 1'b1, "holdover entry on LOS");
+    expect_irq(IrqLos, 1'b1, "LOS");
+    pulse_in_next_slot(256 * 10 + 200_000);
+    expect_mode(GM_HOLDOVER, "first pulse after LOS");
+    pulse_in_next_slot(256 * 10);
+    expect_counter(CntOutlier, 3, "pulse far from the new reference in holdover");
+    rd(RegStatus, data);
+    if (data[StatLos]) fail("LOS high after an accepted pulse");
+    read_counters();
+    read_pulse_regs();
+  endtask
+
+  // EN cleared in HOLDOVER, after a holdover close
+  task automatic test_holdover_off();
+    bit [31:0] data;
+    bit [31:0] ctrl_run;
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 3, 15);
+    setup_servo(1'b0, 1, 1, 3, 3, 1000, 1'b1);
+    for (longint k = 0; k < 4; k++) pulse_in_next_slot(256 * 10);
+    rd(RegStatus, data);
+    if (!data[StatLocked]) fail("not locked before holdover");
+    ctrl_run = model.rw[RegCtrl];
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlGnssOk));
+    wait_close();
+    wait_routines(1000);
+    expect_mode(GM_HOLDOVER, "GNSS_OK low");
+    wait_close();
+    wait_routines(1000);
+    expect_mode(GM_HOLDOVER, "after a holdover close");
+
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlGnssOk) & ~(32'd1 << CtrlEn));
+    wait_routines(2000);
+    wait_ticks(20);
+    expect_mode(GM_OFF, "EN cleared in HOLDOVER");
+    rd(RegStatus, data);
+    if (data[StatLocked]) fail("LOCKED set after EN cleared in HOLDOVER");
+
+    // pulses are measured again with GNSS_OK high, the servo off
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlEn));
+    pulse_in_next_slot(256 * 10);
+    pulse_in_next_slot(256 * 12);
+    expect_mode(GM_OFF, "pulses while OFF");
+    read_pulse_regs();
+    read_counters();
+  endtask
+
+  // LOS, its clearing, and the void reference after it
+  task automatic test_los();
+    bit [31:0] data;
+    longint close_tick;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 3, 3);
+    setup_servo(1'b0, 1, 1, 3, 3, 1000, 1'b0);
+    for (longint k = 0; k < 4; k++) pulse_in_next_slot(256 * 10);
+    expect_mode(GM_TRACK, "before the gap");
+    clear_irq();
+    while (model.empty_run < 2) begin
+      wait_close();
+      wait_ticks(10);
+      rd(RegStatus, data);
+      if (data[StatLos]) fail($sformatf("LOS after %0d empty slots of 3", model.empty_run));
+    end
+    close_tick = next_close_tick();
+    at_tick(close_tick - 3);
+    rd_only(RegStatus);
+    wait_ticks(4);
+    rd(RegStatus, data);
+    if (!data[StatLos]) fail("no LOS at the third empty close");
+    if (data[StatRefValid]) fail("reference still valid at LOS");
+    expect_irq(IrqLos, 1'b1, "LOS");
+    expect_mode(GM_TRACK, "LOS without holdover");
+
+    // a pulse far from the old reference is taken
+    pulse_in_next_slot(256 * 10 + 100_000);
+    rd(RegStatus, data);
+    if (data[StatLos]) fail("LOS still high after an accepted pulse");
+    if (!data[StatRefValid]) fail("reference not valid after the first pulse");
+    expect_counter(CntOutlier, 0, "outliers after LOS");
+    read_pulse_regs();
+    pulse_in_next_slot(256 * 10 + 100_000 + 400);
+    pulse_in_next_slot(256 * 10);
+    expect_counter(CntOutlier, 1, "outliers against the new reference");
+    read_counters();
+  endtask
+
+  // GNSS_OK low: pulses ignored, slots empty
+  task automatic test_gnss_ok_low();
+    bit [31:0] data;
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 3, 4);
+    pulse_in_next_slot(256 * 20);
+    read_pulse_regs();
+    wr(RegCtrl, 32'h0);
+    for (longint k = 0; k < 5; k++) begin
+      pulse_in_next_slot(256 * (30 + k));
+      read_pulse_regs();
+      read_counters();
+    end
+    rd(RegStatus, data);
+    if (!data[StatLos]) fail("no LOS with GNSS_OK low");
+    expect_counter(CntPulses, 1, "pulses accepted");
+    expect_counter(CntDouble, 0, "double pulses with GNSS_OK low");
+    wr(RegCtrl, 32'h1 << CtrlGnssOk);
+    pulse_in_next_slot(256 * 40);
+    read_pulse_regs();
+    read_counters();
+
+    // an ignored pulse does not make a later one in the slot a double pulse
+    begin
+      longint detect;
+      wait_close();
+      wr(RegCtrl, 32'h0);
+      wait_ticks(20);
+      detect = model.now + 100;
+      pulse_detected_at(detect);
+      at_tick(detect + 40);
+      read_pulse_regs();
+      wr(RegCtrl, 32'h1 << CtrlGnssOk);
+      pulse_detected_at(detect + 200);
+      at_tick(detect + 260);
+      wait_routines(1000);
+      read_pulse_regs();
+      expect_counter(CntDouble, 0, "pulse after an ignored one");
+      expect_counter(CntPulses, 3, "pulse after an ignored one");
+    end
+  endtask
+
+  // sawtooth pairing with its reports
+  longint saw_corrected;
+  longint saw_flagged;
+
+  function automatic bit [31:0] qerr_word(longint err, longint slot);
+    return (32'(slot & 15) << QerrTagLsb) | 32'(err & 32'h3FFFF);
+  endfunction
+
+  task automatic saw_pulse(longint te, int report, longint err);
+    longint detect;
+    longint slot;
+    longint qualify;
+    wait_close();
+    wait_ticks(4);
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    detect = detect_tick_for(te);
+    qualify = detect + model.min_high() - 1;
+    pulse_detected_at(detect);
+    case (report)
+      0: wr(RegQerr, qerr_word(err, slot));
+      1: ;
+      2: begin
+        wr(RegQerr, qerr_word(err + 999, slot));
+        wr(RegQerr, qerr_word(err, slot));
+      end
+      3: wr(RegQerr, qerr_word(err, slot + 1));
+      4: begin
+        at_tick(qualify + 30);
+        wr(RegQerr, qerr_word(err, slot));
+      end
+      default: ;
+    endcase
+    if (now_tick() < qualify + 30) at_tick(qualify + 30);
+    wait_routines(1000);
+    clear_irq(32'h1 << IrqPulse);
+    read_pulse_regs();
+    rd_only(RegQerr);
+    if (model.pulses.size() > 0 && model.pulses[$].qerr_use) saw_corrected++;
+    else saw_flagged++;
+  endtask
+
+  // a report written in ticks around the qualification tick
+  task automatic saw_write_near(longint offset);
+    longint detect;
+    longint slot;
+    longint qualify;
+    wait_close();
+    wait_ticks(40);
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    wr(RegQerr, qerr_word(-3000, slot));
+    detect = now_tick() + 60;
+    qualify = detect + model.min_high() - 1;
+    pulse_detected_at(detect);
+    wr_at(qualify - model.lat.qerr_write + offset, RegQerr, qerr_word(5000 + offset, slot + 1));
+    at_tick(qualify + 30);
+    wait_routines(1000);
+    read_pulse_regs();
+    rd_only(RegQerr);
+    rd_only(RegOverwriteCnt);
+  endtask
+
+  task automatic saw_pairing(bit saw_req);
+    longint errs[$];
+    watchdog_ticks = 1_500_000;
+    saw_corrected = 0;
+    saw_flagged = 0;
+    setup_basic(8192, 3, 15);
+    wr(RegDelay, 32'h0000_0123);
+    for (int sign = 0; sign < 2; sign++) begin
+      wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'(saw_req) << CtrlSawReq) | (sign << CtrlSawSign));
+      saw_pulse(256 * 30, 0, 12_345);
+      saw_pulse(-256 * 30, 0, -131_072);
+      saw_pulse(256 * 31, 0, 131_071);
+      saw_pulse(256 * 32, 1, 0);
+      saw_pulse(256 * 33, 2, 777);
+      saw_pulse(256 * 34, 3, -555);
+      saw_pulse(256 * 35, 0, 4321);
+      saw_pulse(256 * 36, 4, 999);
+      saw_pulse(256 * 37, 0, 1000);
+      saw_pulse(256 * 38, 0, -2);
+    end
+
+    // a rejected double pulse between two reports
+    begin
+      longint detect;
+      longint slot;
+      wait_close();
+      wait_ticks(20);
+      slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+      wr(RegQerr, qerr_word(1111, slot));
+      detect = now_tick() + 40;
+      pulse_detected_at(detect);
+      at_tick(detect + 30);
+      wr(RegQerr, qerr_word(2222, slot + 1));
+      pulse_detected_at(detect + 200);
+      at_tick(detect + 260);
+      wait_routines(1000);
+      read_pulse_regs();
+      rd_only(RegQerr);
+      saw_pulse(256 * 40, 1, 0);
+      read_pulse_regs();
+    end
+
+    // a pulse rejected for its report leaves the slot to the double check
+    begin
+      longint detect;
+      longint slot;
+      wait_close();
+      wait_ticks(20);
+      slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+      detect = model.now + 40;
+      pulse_detected_at(detect);
+      at_tick(detect + 30);
+      wr(RegQerr, qerr_word(3333, slot));
+      pulse_detected_at(detect + 200);
+      at_tick(detect + 260);
+      wait_routines(1000);
+      read_pulse_regs();
+      rd_only(RegQerr);
+      read_counters();
+    end
+
+    // reports written around the acceptance tick
+    for (longint offset = -2; offset <= 2; offset++) saw_write_near(offset);
+
+    // no lock-up: reports and pulses in step again
+    for (longint k = 0; k < 3; k++) saw_pulse(256 * 20, 0, 100 * k);
+    read_counters();
+    rd_only(RegStatus);
+    $display("METRIC saw_corrected=%0d saw_flagged=%0d", saw_corrected, saw_flagged);
+  endtask
+
+  // when the registers show a qualified pulse and a close, from the tick of each
+  function automatic int first_seen(bit seen[6]);
+    for (int o = 0; o < 6; o++) if (seen[o]) return o;
+    return -1;
+  endfunction
+
+  task automatic test_front_timing();
+    bit [11:0] pulse_regs[5];
+    string pulse_names[5];
+    bit [11:0] close_regs[3];
+    string close_names[3];
+    bit seen[6];
+    bit [31:0] data;
+    bit [31:0] earlier;
+    longint detect;
+    longint qualify;
+    longint close_tick;
+    longint latency;
+    watchdog_ticks = 1_200_000;
+    pulse_regs = '{RegTeLo, RegSlot, RegPulseCnt, RegSawMissCnt, RegIrqRaw};
+    pulse_names = '{"te_read", "slot_read", "pulse_count", "saw_miss_count", "saw_miss_irq"};
+    close_regs = '{RegEmptyCnt, RegStatus, RegIrqRaw};
+    close_names = '{"empty_count", "los_status", "los_irq"};
+    setup_basic(8192, 3, 1);
+
+    // a pulse qualified in tick q, each register read once in tick q + o
+    foreach (pulse_regs[r]) begin
+      for (int o = 0; o < 6; o++) begin
+        wait_close();
+        wait_routines(1000);
+        clear_irq();
+        rd(pulse_regs[r], earlier);
+        detect = model.now + 200 + 3 * o + 17 * r;
+        qualify = detect + model.min_high() - 1;
+        pulse_detected_at(detect);
+        rd_at(qualify + longint'(o), pulse_regs[r], data);
+        case (r)
+          0: seen[o] = data == 32'(model.pulses[$].te);
+          1: seen[o] = data == 32'(model.pulses[$].slot);
+          4: seen[o] = data[IrqSawMiss];
+          default: seen[o] = data != earlier;
+        endcase
+      end
+      latency = longint'(first_seen(seen));
+      $display("METRIC %s_ticks_after_qualification=%0d", pulse_names[r], latency);
+      if (r >= 2 && latency != model.lat.front_event + 1)
+        fail($sformatf("%s seen %0d ticks after the qualification tick, expected %0d", pulse_names[r], latency,
+                       model.lat.front_event + 1));
+      if (r < 2 && latency != model.lat.front_event)
+        fail($sformatf("%s seen %0d ticks after the qualification tick, expected %0d", pulse_names[r], latency,
+                       model.lat.front_event));
+      if (latency < 0) fail($sformatf("%s not seen within 5 ticks", pulse_names[r]));
+    end
+
+    // a filled slot, then an empty one whose close raises LOS, read in tick c + o
+    foreach (close_regs[r]) begin
+      for (int o = 0; o < 6; o++) begin
+        pulse_in_next_slot(256 * 100);
+        clear_irq();
+        rd(close_regs[r], earlier);
+        close_tick = next_close_tick() + model.tps();
+        rd_at(close_tick + longint'(o), close_regs[r], data);
+        case (r)
+          0: seen[o] = data != earlier;
+          1: seen[o] = data[StatLos];
+          default: seen[o] = data[IrqLos];
+        endcase
+      end
+      latency = longint'(first_seen(seen));
+      $display("METRIC %s_ticks_after_close=%0d", close_names[r], latency);
+      if (latency != model.lat.front_event + (r == 1 ? 0 : 1))
+        fail($sformatf("%s seen %0d ticks after the close, expected %0d", close_names[r], latency,
+                       model.lat.front_event + (r == 1 ? 0 : 1)));
+    end
+  endtask
+
+  // reset in the middle of traffic, an access in the first tick after it
+  task automatic test_reset_mid();
+    longint release_at;
+    longint detect;
+    logic [31:0] rdata;
+    logic err;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 3, 15);
+    wr(RegYBiasLo, 32'h1234_5678);
+    wr(RegPpsWidth, 32'd7000);
+    pulse_in_next_slot(256 * 100);
+    pulse_in_next_slot(256 * 100);
+
+    // a pulse in flight, bus reads running, a routine under way and pps_o high when the reset falls
+    wait_close();
+    wait_ticks(100);
+    detect = model.now + 10;
+    pulse_detected_at(detect, 200);
+    fork
+      begin : traffic
+        forever rd_only(RegTps);
+      end
+      begin
+        at_tick(detect + model.min_high() - 1 + 12);
+        #(Period / 3);
+        if (pps !== 1'b1) fail("testbench: pps_o low when the reset falls");
+        if (model.routines.size() == 0) fail("testbench: no routine under way when the reset falls");
+        rst_n = 1'b0;
+        model.running = 0;
+        release_tick = -1;
+      end
+    join_any
+    disable traffic;
+    apb.idle();
+    wait_ticks(300);
+    if (freq_load !== 1'b0 || pps !== 1'b0 || apb.pready !== 1'b0 || irq !== 1'b0) fail("outputs not low in reset");
+
+    // setup in the last tick of the internal reset, access in the first tick after it
+    rst_n = 1'b1;
+    release_at = now_tick() + 2;
+    release_tick = release_at;
+    apb.transfer(1'b0, RegId, '0, '0, rdata, err);
+    if (now_tick() != release_at + 1) fail($sformatf("first read ended in tick %0d, access tick %0d", now_tick(), release_at));
+    if (rdata !== GnssBlockId || err !== 1'b0)
+      fail($sformatf("first read after reset: 0x%08h err %b", rdata, err));
+    rd_only(RegTps);
+    read_all();
+    setup_basic(8192, 3, 15);
+    for (longint k = 0; k < 3; k++) begin
+      pulse_in_next_slot(256 * (100 + 7 * k));
+      read_pulse_regs();
+    end
+    read_all();
+    $display("METRIC reset_ticks_checked=%0d", reset_ticks_checked);
+  endtask
+
+  // random start state: reset, then every register and a few pulses
+  task automatic test_rand_init();
+    watchdog_ticks = 200_000;
+    read_all();
+    setup_basic(8192, 3, 15);
+    for (longint k = 0; k < 4; k++) begin
+      pulse_in_next_slot(256 * (1000 - 300 * k));
+      read_pulse_regs();
+    end
+    read_counters();
+  endtask
+
+  // routine latency from the qualification tick
+  task automatic latency_once(longint detect, output longint to_load, output longint to_irq, output longint close_load);
+    longint qualify;
+    longint loads_before;
+    longint start;
+    qualify = detect + model.min_high() - 1;
+    pulse_detected_at(detect);
+    close_load = -1;
+    at_tick(qualify);
+    start = qualify;
+    to_load = -1;
+    to_irq = -1;
+    loads_before = longint'(model.pulse_done_ticks.size());
+    while (now_tick() - start < 600 && (to_load < 0 || to_irq < 0)) begin
+      if (to_load < 0 && longint'(model.pulse_done_ticks.size()) > loads_before) to_load = model.pulse_done_ticks[$] - qualify;
+      if (to_irq < 0 && irq === 1'b1) to_irq = now_tick() - qualify;
+      @(negedge clk);
+      #1;
+    end
+    if (to_load < 0 || to_irq < 0) fail("no load or PULSE interrupt within 600 ticks");
+  endtask
+
+  // one mode: a pulse with the unit free, one right after a close, and a close alone
+  task automatic latency_mode(string mode_name, routine_latency_t pulse_lat, routine_latency_t close_lat);
+    longint free_load;
+    longint free_irq;
+    longint busy_load;
+    longint busy_irq;
+    longint unused;
+    longint close_tick;
+    longint close_load;
+    longint loads_before;
+    longint expected;
+
+    wait_close();
+    wait_routines(1000);
+    latency_once(model.now + 1000, free_load, free_irq, unused);
+    wait_routines(1000);
+    clear_irq();
+
+    wait_close();
+    wait_routines(1000);
+    close_tick = next_close_tick();
+    latency_once(close_tick + 2 - model.min_high(), busy_load, busy_irq, unused);
+    wait_routines(1000);
+    clear_irq();
+
+    wait_close();
+    close_tick = model.now;
+    loads_before = load_count;
+    while (load_count == loads_before && now_tick() - close_tick < 600) begin
+      @(negedge clk);
+      #1;
+    end
+    close_load = last_load_tick - close_tick;
+
+    $display("METRIC %s_pulse_load_ticks_free=%0d %s_pulse_irq_ticks_free=%0d", mode_name, free_load, mode_name,
+             free_irq);
+    $display("METRIC %s_pulse_load_ticks_busy=%0d %s_pulse_irq_ticks_busy=%0d", mode_name, busy_load, mode_name,
+             busy_irq);
+    $display("METRIC %s_close_load_ticks=%0d", mode_name, close_load);
+    if (free_load >= 256 || busy_load >= 256 || close_load >= 256)
+      fail($sformatf("%s routine latency at or above 256 ticks: %0d, %0d, %0d", mode_name, free_load, busy_load,
+                     close_load));
+
+    // the front end's event lag, then the servo's own figures
+    expected = model.lat.front_event + pulse_lat.event_to_load;
+    if (free_load != expected) fail($sformatf("%s pulse, unit free: load %0d ticks after q, expected %0d", mode_name,
+                                              free_load, expected));
+    expected = model.lat.front_event + close_lat.event_to_load + pulse_lat.grant_to_load - 1;
+    if (busy_load != expected) fail($sformatf("%s pulse behind a close: load %0d ticks after q, expected %0d", mode_name,
+                                              busy_load, expected));
+    expected = model.lat.front_event + close_lat.event_to_load;
+    if (close_load != expected) fail($sformatf("%s close: load %0d ticks after the close, expected %0d", mode_name,
+                                               close_load, expected));
+    if (free_irq != free_load + 1 || busy_irq != busy_load + 1)
+      fail($sformatf("%s PULSE on irq_o %0d and %0d ticks after q, expected the tick after the load", mode_name,
+                     free_irq, busy_irq));
+  endtask
+
+  task automatic test_latency();
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 3, 15);
+    wr(RegIrqEn, 32'h1 << IrqPulse);
+    latency_mode("off", PulseOffLatency, CloseOffLatency);
+    setup_servo(1'b0, 1, 1, 3, 2, 32'h00FF_FFFF, 1'b0);
+    wr(RegIrqEn, 32'h1 << IrqPulse);
+    for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+    clear_irq();
+    expect_mode(GM_TRACK, "latency in TRACK");
+    latency_mode("track", PulseTrackLatency, CloseTrackLatency);
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "reg_reset": test_reg_reset();
+      "reg_access": test_reg_access();
+      "reg_errors": test_reg_errors();
+      "refusals": test_refusals();
+      "slew_loads": test_slew_loads();
+      "slew_empty": test_slew_empty();
+      "irq": test_irq();
+      "irq_collision": test_irq_collision();
+      "stamps_digital": stamps(40, 1'b0, 64'h0000_1234_5678_9ABC, 1'b0);
+      "stamps_osc": stamps(30, 1'b1, 64'h0000_2000_0000_0001, 1'b0);
+      "stamps_polarity": stamps(30, 1'b0, -64'sh0000_0876_5432_1001, 1'b1);
+      "stamps_edge": test_stamps_edge();
+      "stamps_boundary": test_stamps_boundary();
+      "min_high": test_min_high();
+      "slots_step": test_slots_step();
+      "jam_forward": jam_slots(1'b1);
+      "jam_back": jam_slots(1'b0);
+      "err_double": test_err_double();
+      "count_saturate": test_count_saturate();
+      "err_outlier_track": test_err_outlier_track();
+      "err_outlier_holdover": test_err_outlier_holdover();
+      "holdover_off": test_holdover_off();
+      "los": test_los();
+      "gnss_ok_low": test_gnss_ok_low();
+      "saw_pairing": saw_pairing(1'b0);
+      "saw_pairing_req": saw_pairing(1'b1);
+      "reset_mid": test_reset_mid();
+      "rand_init": test_rand_init();
+      "latency": test_latency();
+      "front_timing": test_front_timing();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    if (test_name == "") $fatal(1, "no +TEST=<name> given");
+    verbose = $test$plusargs("VERBOSE");
+    model = new();
+    pol = 1'b0;
+    gnss_pps = 1'b0;
+    apb.idle();
+
+    // the reset falls just after time 0, so a random start state is reset as at power-up
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    wait_ticks(4);
+    apply_reset(2);
+    run_test(test_name);
+    wait_ticks(8);
+    $display("summary: %0d reads and %0d pslverr outcomes compared, %0d 1PPS edges, %0d loads, %0d pulses driven",
+             reads_checked, errs_checked, pps_edges, load_count, pulses_driven);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
