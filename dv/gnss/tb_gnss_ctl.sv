@@ -1492,6 +1492,102 @@ module tb_gnss_ctl;
     read_pulse_regs();
   endtask
 
+  // p2 checked against the window around the tick in which p1's jam moves the reference
+  task automatic jam_window_once(longint offset, output bit outlier);
+    bit [31:0] data;
+    bit [31:0] ctrl_run;
+    longint first_pulse;
+    longint first_jam;
+    longint detect;
+    longint qualify;
+    longint jam_tick;
+    longint second_te;
+    longint outliers;
+    longint accepted;
+    int start_pulse;
+    pulse_rec_t second;
+
+    start_pulse = model.pulses.size();
+    setup_basic(4096, 8, 15);
+    setup_servo(1'b0, 1, 1, 3, 1, 32'(model.tps() * 192), 1'b1);
+    for (longint k = 0; k < 4; k++) pulse_in_next_slot(256 * 10);
+    rd(RegStatus, data);
+    if (!data[StatLocked]) fail("not locked before holdover");
+
+    // holdover through GNSS_OK low, then back with JAM_EN set
+    ctrl_run = model.rw[RegCtrl];
+    wr(RegCtrl, ctrl_run & ~(32'd1 << CtrlGnssOk));
+    wait_close();
+    wait_routines(1000);
+    expect_mode(GM_HOLDOVER, "GNSS_OK low");
+    wr(RegCtrl, ctrl_run | (32'd1 << CtrlJamEn));
+    wr(RegJamThr, 32'd16);
+    clear_irq();
+
+    // p1 just before the close recovers and jams by about -TPS/2 ticks, in its load tick q + 34
+    first_pulse = longint'(model.pulses.size());
+    first_jam = longint'(model.jams.size());
+    wait_close();
+    wait_ticks(4);
+    detect = detect_tick_for(model.tps() * 128 - 256 * 20);
+    qualify = detect + model.min_high() - 1;
+    jam_tick = qualify + 34;
+    pulse_detected_at(detect);
+
+    // p2 after the close, detected before the jam and qualified at offset ticks from it
+    pulse_detected_at(jam_tick + offset - model.min_high() + 1);
+    at_tick(jam_tick + offset + 24);
+    wait_routines(1000);
+    read_pulse_regs();
+    read_counters();
+
+    if (longint'(model.pulses.size()) != first_pulse + 2 || longint'(model.jams.size()) != first_jam + 1) begin
+      fail($sformatf("testbench: %0d pulses and %0d jams in the model, expected 2 and 1",
+                     longint'(model.pulses.size()) - first_pulse, longint'(model.jams.size()) - first_jam));
+      outlier = 1'b0;
+      return;
+    end
+    if (!model.pulses[first_pulse].accepted) fail("testbench: the model rejects p1");
+    if (model.jam_ticks[first_jam] != jam_tick)
+      fail($sformatf("testbench: jam in tick %0d, expected %0d", model.jam_ticks[first_jam], jam_tick));
+    second = model.pulses[first_pulse+1];
+    if (second.tick - model.jam_ticks[first_jam] != offset)
+      fail($sformatf("testbench: p2 qualified %0d ticks after the jam, expected %0d",
+                     second.tick - model.jam_ticks[first_jam], offset));
+    if (second.double_pulse || second.ignored) fail("testbench: p2 is not checked against the window");
+    outlier = second.outlier;
+
+    // outcome as the model has it
+    outliers = 0;
+    accepted = 0;
+    for (int i = start_pulse; i < model.pulses.size(); i++) begin
+      if (model.pulses[i].outlier) outliers++;
+      if (model.pulses[i].accepted) accepted++;
+    end
+    expect_counter(CntOutlier, outliers, $sformatf("outliers, p2 at jam offset %0d", offset));
+    expect_counter(CntPulses, accepted, $sformatf("accepted pulses, p2 at jam offset %0d", offset));
+    rd(RegTeLo, data);
+    second_te = longint'(data);
+    rd(RegTeHi, data);
+    second_te = (longint'($signed(data)) <<< 32) | second_te;
+    if (second_te != second.te)
+      fail($sformatf("TE %0d after p2 at jam offset %0d, model %0d", second_te, offset, second.te));
+    $display("p2 at jam offset %0d: te %0d, %s", offset, second.te, outlier ? "outlier" : "accepted");
+  endtask
+
+  task automatic test_jam_window();
+    bit outlier[longint];
+    watchdog_ticks = 400_000;
+    for (longint offset = -1; offset <= 3; offset++) begin
+      if (offset > -1) apply_reset(2);
+      jam_window_once(offset, outlier[offset]);
+    end
+
+    // the sweep must reach both sides of the reference move
+    if (!outlier[0]) fail("testbench: the model accepts p2 against the reference before the jam");
+    if (outlier[1]) fail("testbench: the model rejects p2 against the moved reference");
+  endtask
+
   // EN cleared in HOLDOVER, after a holdover close
   task automatic test_holdover_off();
     bit [31:0] data;
@@ -2000,6 +2096,7 @@ module tb_gnss_ctl;
       "count_saturate": test_count_saturate();
       "err_outlier_track": test_err_outlier_track();
       "err_outlier_holdover": test_err_outlier_holdover();
+      "jam_window": test_jam_window();
       "holdover_off": test_holdover_off();
       "los": test_los();
       "gnss_ok_low": test_gnss_ok_low();
