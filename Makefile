@@ -107,7 +107,7 @@ coverage: loop-tf
 	done; exit $$status
 
 # units whose mutation rows run
-MUTANT_UNITS ?= seq,acq,lia,alu,arb,srv,syn,tod,reg,dd_cdc,dd_hctl,dd_tag,dd_pd,dd_mac,dd_srv,dd_reg,gnss_mac,gnss_srv,gnss_reg
+MUTANT_UNITS ?= seq,acq,lia,alu,arb,srv,syn,tod,reg,dd_cdc,dd_hctl,dd_tag,dd_pd,dd_mac,dd_srv,dd_reg,gnss_pps,gnss_mac,gnss_srv,gnss_reg
 
 mutants:
 	python3 dv/mutants/run.py all --units $(MUTANT_UNITS) --jobs $(JOBS) --out $(BUILD)/mutants
