@@ -1668,3 +1668,211 @@ Tests are in ``dv/tests/gnss_srv.list``.
    * - ``gnss_srv_randinit``, ``gnss_srv_randinit_mac``
      - random sequences from a random initial state of the servo or of the
        mac
+
+Block coverage
+~~~~~~~~~~~~~~
+
+``make coverage`` measures the GNSS block with ``dv/coverage.py --block gnss``
+over the lines of ``dv/tests/gnss_*.list``, less the 13 lines of
+``dv/cov/omitted.txt`` named ``gnss_*`` (see Tests left out). It counts only
+the files of ``rtl/kfl_gnss.f`` and follows the rules and targets of Code
+coverage above: 90% of the line points, 90% of the branch points and every
+cover point hit once or listed with its reason. Exclusions share
+``dv/cov/exclusions.txt`` with the other blocks, and the cover points that no
+test reaches are listed in ``dv/cov/gnss_known_unhit.txt``.
+
+The cover points are in ``dv/cov/kfl_gnss_cover.sv``, which is bound into
+``kfl_gnss_top`` in the coverage build, so ``tb_gnss``, ``tb_gnss_ctl`` and
+``tb_gnss_hold`` reach them and ``tb_gnss_srv`` does not. They observe the
+nets between the units of ``kfl_gnss_top``: the APB request and response, the
+settings of the register file, the time-scale commands and status, the
+pulses, closes, events and status of the front end, the events and status of
+the servo and the mac requests, and ``gnss_pps_i`` itself. A mode change is a
+STATUS mode that differs from its value in the tick before. A refusal is a
+PSLVERR, and its kind is told by the address and the state in the access
+tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``cp_gnss_mode_off``, ``cp_gnss_mode_acquire``,
+       ``cp_gnss_mode_track``, ``cp_gnss_mode_holdover``
+     - the servo is in the mode
+   * - ``cp_gnss_off_acquire``
+     - EN set, OFF to ACQUIRE
+   * - ``cp_gnss_acquire_track``, ``cp_gnss_acquire_track_jam``
+     - ACQUIRE hands over to TRACK without a jam, or with a jam in the same
+       routine
+   * - ``cp_gnss_track_holdover_los``, ``cp_gnss_track_holdover_gnss_ok``
+     - TRACK to HOLDOVER with LOS high, or with GNSS_OK low
+   * - ``cp_gnss_holdover_track``, ``cp_gnss_holdover_track_jam``
+     - HOLDOVER to TRACK after REACQ_CNT pulses, without or through a jam
+   * - ``cp_gnss_track_acquire_jump``
+     - OUTLIER_CNT outliers in a row take TRACK to ACQUIRE with PHASE_JUMP
+   * - ``cp_gnss_acquire_off``, ``cp_gnss_track_off``,
+       ``cp_gnss_holdover_off``
+     - EN cleared in ACQUIRE, TRACK or HOLDOVER
+   * - ``cp_gnss_lock``, ``cp_gnss_unlock``
+     - LOCKED rises with the LOCK event, or falls in TRACK with the UNLOCK
+       event
+   * - ``cp_gnss_pulse_ignored``
+     - ``gnss_pps_i`` stays high for MIN_HIGH + 4 ticks with GNSS_OK low
+       throughout, so a pulse that qualifies is ignored
+   * - ``cp_gnss_pulse_glitch``, ``cp_gnss_pulse_double``
+     - a pulse shorter than MIN_HIGH, or a second qualified pulse in a slot
+   * - ``cp_gnss_outlier_track``, ``cp_gnss_outlier_holdover``
+     - an outlier in TRACK or in HOLDOVER
+   * - ``cp_gnss_saw_miss_req``, ``cp_gnss_saw_miss_used``
+     - SAW_MISS on a pulse that is rejected (SAW_REQ set) or used
+       uncorrected (SAW_REQ clear)
+   * - ``cp_gnss_qerr_used``
+     - an accepted pulse carries a fresh QERR with a matching tag
+   * - ``cp_gnss_qerr_overwrite``
+     - a QERR write finds the last one still fresh
+   * - ``cp_gnss_qerr_write_accept``
+     - a QERR write in the qualification tick of an accepted pulse
+   * - ``cp_gnss_slot_empty``
+     - a slot closes with no accepted pulse
+   * - ``cp_gnss_step_close_forward``, ``cp_gnss_step_close_back``
+     - within three ticks of a step or jam the position passes TPS/2
+       forward by more than three ticks, or goes back before TPS/2, in one
+       second
+   * - ``cp_gnss_los_rise``, ``cp_gnss_los_clear``
+     - LOS rises, or clears with an accepted pulse
+   * - ``cp_gnss_clamp``
+     - CLAMP rises
+   * - ``cp_gnss_sat_i``, ``cp_gnss_sat_y``, ``cp_gnss_sat_sum``,
+       ``cp_gnss_sat_p``, ``cp_gnss_sat_d``
+     - I_SAT, Y_SAT, SUM_SAT, P_SAT or D_SAT rises
+   * - ``cp_gnss_window_first``, ``cp_gnss_window_slope``
+     - the mac grants a WINDOW routine without a slope (the first window
+       after a cut), or with one
+   * - ``cp_gnss_window_cut``
+     - learning stops after a LEARN routine of a window that has not ended
+   * - ``cp_gnss_a_write``, ``cp_gnss_d_write``
+     - the register file passes a write of a or d to the servo
+   * - ``cp_gnss_refuse_unaligned``, ``cp_gnss_refuse_unmapped``,
+       ``cp_gnss_refuse_read_only``
+     - an access to an address that is not word aligned or past the map, or
+       a write to a read-only register
+   * - ``cp_gnss_refuse_steer``, ``cp_gnss_refuse_en_slew``
+     - a CTRL write that changes STEER while the servo is not off, or sets EN
+       while a slew is armed or running
+   * - ``cp_gnss_refuse_tps_on``, ``cp_gnss_refuse_tps_low``
+     - a TPS write while the servo is not off, or one below 4,096 while off
+   * - ``cp_gnss_refuse_cmd``, ``cp_gnss_refuse_sec_set``
+     - CMD or SEC_SET written while the servo is not off
+   * - ``cp_gnss_refuse_a``, ``cp_gnss_refuse_d``
+     - a or d written while learning runs
+   * - ``cp_gnss_refuse_gain``, ``cp_gnss_refuse_w_exp``,
+       ``cp_gnss_refuse_los_slots``
+     - a gain shift below -16, W outside 2 to 16, or LOS_SLOTS of 0
+   * - ``cp_gnss_close_with_pulse``
+     - a close and an accepted pulse leave the front end in one tick
+   * - ``cp_gnss_close_waits``, ``cp_gnss_pulse_waits``
+     - a close arrives while a pulse routine runs, or a pulse while a close
+       routine runs
+   * - ``cp_gnss_irq_pulse``, ``cp_gnss_irq_lock``, ``cp_gnss_irq_unlock``,
+       ``cp_gnss_irq_los``, ``cp_gnss_irq_holdover``,
+       ``cp_gnss_irq_recover``, ``cp_gnss_irq_jam``,
+       ``cp_gnss_irq_phase_jump``, ``cp_gnss_irq_learned``,
+       ``cp_gnss_irq_saw_miss``
+     - the event of the interrupt source (a JAM event with its step pulse)
+   * - ``cp_gnss_irq_out``
+     - ``irq_o`` rises
+
+``cp_gnss_sat_sum`` is listed as known unhit. A window adds at most 2^16
+values of i, each within Y_MAX < 2^47, so the sum stays within 2^63 and its
+64-bit clamp never acts.
+
+The excluded GNSS points are defaults of case statements whose codes all
+have arms (the routine, sign, range and condition decodes of
+``kfl_gnss_mac``) or which only codes outside an enum reach (the mac's
+sequencing state, the servo's job state and the mac destinations without an
+arm, of which only the idle entry of the micro-op table has one), a
+micro-op address past the end of the table, the body of the register file's
+constant function ``field()``, which runs only at elaboration, a mode count
+held at 255, which its limit of at most 255 stops first, W above 16, which
+the register file refuses, and a close routine that ends while learning runs
+and is neither LEARN nor WINDOW, which cannot be granted. The taken branch of
+``if (fits(...))`` in the mac's ``limit()`` ends in an early return, which
+Verilator 5.052 never counts (a two-line function built on its own shows the
+same), so it is excluded although it runs.
+
+Two points are left uncovered. The loop of ``kfl_sync`` over its middle
+stages has no pass at the block's two stages. The branch of ``kfl_gnss_srv``
+that marks a waiting pulse as older than a close that arrives needs a pulse
+accepted in the tick before its slot's close whose routine a change between
+routines holds back, and no test makes that case yet.
+
+Tests for coverage
+^^^^^^^^^^^^^^^^^^
+
+``gnss_ctl_holdover_off``, ``gnss_ctl_slew_loads``, ``gnss_ctl_slew_empty``
+and ``gnss_srv_win_count`` were written to reach what the other lines did
+not: EN cleared in HOLDOVER, the time scale's slew branches at the OFF load
+ticks, and the window count held at its limit. They are described with the
+other tests of their testbenches above, and each runs in ``make test`` as
+well.
+
+Tests left out
+^^^^^^^^^^^^^^
+
+The 12 longest lines of ``tb_gnss`` and ``tb_gnss_hold`` are left out of the
+coverage run (``gnss_noise_*``, ``gnss_acquire_*``, ``gnss_sawtooth*``,
+``gnss_hold_learn`` and ``gnss_hold_clamp_slew``). They took 22 to 212 s each
+in the coverage build on 2 cores, 1,270 s together. The merged data of a run
+without them and that of the same run with their data added hit the same
+line, branch and cover points, and ``dv/cov/omitted.txt`` names the shorter
+lines that reach each one's points.
+
+``gnss_srv_randinit`` is left out too, because it fails in Verilator alone.
+Its random sequence at seed 425 draws no frequency step in 1,000 steps, which
+the test requires, since Verilator's random numbers differ from the
+simulator's. It passes in the simulator, and in Verilator with 1,500 steps
+or with seed 426. Its run reaches no line or branch that the others miss.
+
+Verilator points
+^^^^^^^^^^^^^^^^
+
+Two constructs of ``tb_gnss_hold`` are written for Verilator and change
+nothing in the simulator, where every ``gnss_hold`` line passes with them.
+The routine watcher drops the paired requests from its queue with
+``pop_front`` instead of the slice ``q[n+1:$]``, because Verilator returns
+one entry where the slice is empty, and every close then seemed to have no
+load. The edge model of the time scale gets its steering mode after it is
+built, because Verilator passed ``!osc`` to the constructor as an 8-bit value
+without its mask, so the OSC runs applied the frequency word to the time
+scale model and every 1PPS edge after the first load was off.
+
+Block coverage results
+^^^^^^^^^^^^^^^^^^^^^^
+
+Measured by ``python3 dv/coverage.py --block gnss --jobs 2``, the GNSS step
+of ``make coverage``, from an empty build folder under ``taskset`` on 2 cores.
+Other work was running on the machine (load average about 5 to 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - line points
+     - 90%
+     - 99.6% (280 of 281, 9 excluded)
+   * - branch points
+     - 90%
+     - 99.7% (317 of 318, 4 excluded)
+   * - cover points hit
+     - all 71
+     - 70, ``cp_gnss_sat_sum`` listed as known unhit
+   * - wall time, ``JOBS=2``
+     - half an hour in CI for every step
+     - 383 s (749 s of processor time)
+
+67 of the 80 lines ran, and the 13 GNSS lines of ``dv/cov/omitted.txt`` were
+left out. The four builds took 215 to 237 s running together, and the
+longest run was ``gnss_hold_clamp_jam`` (110 s).

@@ -25,6 +25,8 @@ BLOCKS = {
             "rtl": "rtl/kfl.f"},
     "dd": {"cover": "kfl_dd_cover.sv", "top": "kfl_dd_top.sv", "unhit": "dd_known_unhit.txt",
            "rtl": "rtl/kfl_dd.f"},
+    "gnss": {"cover": "kfl_gnss_cover.sv", "top": "kfl_gnss_top.sv",
+             "unhit": "gnss_known_unhit.txt", "rtl": "rtl/kfl_gnss.f"},
 }
 COVER_FILE = ROOT / "dv" / "cov" / BLOCKS["kfl"]["cover"]
 COVER_TOP = BLOCKS["kfl"]["top"]
@@ -261,7 +263,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--out", default="build/cov")
-    parser.add_argument("--block", choices=["kfl", "dd"], required=True)
+    parser.add_argument("--block", choices=sorted(BLOCKS), required=True)
     parser.add_argument("--reuse-builds", action="store_true",
                         help="run the simulators already built under --out")
     parser.add_argument("--report-only", action="store_true",
