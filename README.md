@@ -1,12 +1,15 @@
 # Khojak
 
-This repository holds two blocks of a chip-scale atomic clock and time-transfer
-controller, each usable alone, for ASAP7. Khojak-FLL is the interrogation and
-frequency-lock controller of a pulsed CPT Ramsey atomic clock, released here as
-1.0. The DDMTD block is a digital dual mixer time difference phase detector
-with two servo loops, for sub-nanosecond time transfer over fiber. The blocks
+This repository holds three blocks of a chip-scale atomic clock and
+time-transfer controller, each usable alone, for ASAP7. Khojak-FLL is the
+interrogation and frequency-lock controller of a pulsed CPT Ramsey atomic
+clock, released here as 1.0. The DDMTD block is a digital dual mixer time
+difference phase detector with two servo loops, for sub-nanosecond time
+transfer over fiber. The GNSS block disciplines a local time scale to the 1PPS
+of a GNSS receiver, with sawtooth correction and holdover learning. The blocks
 share only the library units `kfl_sync`, `kfl_rst_sync`, `kfl_mul` and
-`kfl_arb`.
+`kfl_arb`, and the GNSS block also uses Khojak-FLL's time-of-day unit
+`kfl_tod` (with its package `kfl_tod_pkg`) as its time scale.
 
 ## Khojak-FLL 1.0
 
@@ -115,23 +118,79 @@ The block is specified in the Khojak DDMTD design specification
 `rtl/kfl_dd.f`, its constraints `syn/kfl_dd.sdc` and its layout settings
 `pnr/kfl_dd.mk`.
 
-The design review of both blocks, with the test that covers each finding, is
-in `doc/design_review.rst`, and the test plan of both blocks in
+## GNSS disciplining block
+
+The GNSS block measures the 1PPS of a GNSS timing receiver against a local
+time scale, removes the receiver's sawtooth with the quantization error that
+the receiver reports for each pulse, and runs a servo that steers the time
+scale onto GNSS time, either digitally (the time scale advances by 1 + y per
+tick) or through the oscillator (y on `freq_word_o`). While it is locked it
+learns the oscillator's frequency and linear aging over windows of slots, and
+when GNSS is lost it keeps time in holdover on the learned prediction. It runs
+on one clock of 425 MHz and uses Khojak-FLL's time-of-day unit `kfl_tod` as
+its time scale.
+
+```
+ gnss_pps_i --> kfl_gnss_pps --- accepted pulses, slot closes ---> kfl_gnss_srv --> freq_word_o, freq_load_o
+               sync, width filter, stamp,                          | modes, PI, jam, learning,
+               slots, checks, QERR pairing, LOS                    | holdover, load tick
+                   ^        ^                                      | requests   ^ responses
+                   |        | position                             v            |
+                   |     kfl_tod <-- increment, jam, slew ----  kfl_gnss_mac ---+
+                   |        |                                   (one 18x24 multiplier,
+                   |        +--> pps_o, pps_fine_o               one 48-bit adder)
+                   |
+              kfl_gnss_reg <-- APB4, irq_o (settings, QERR, status, readback, counters)
+```
+
+### Features
+
+- Synchronized 1PPS input with polarity, minimum-width qualification and a
+  glitch counter, stamped from the time scale's position less the
+  synchronizer latency plus half a tick, in phase units of 2^-8 tick.
+- Slots of one local second that close exactly once, also across a phase
+  step or jam in either direction; double-pulse, outlier-window and GNSS_OK
+  checks; loss of signal after 1 to 15 empty slots.
+- Sawtooth correction from QERR writes tagged with their slot, consumed only
+  by an accepted pulse with a matching tag, with SAW_MISS, SAW_REQ, an
+  overwrite counter, a report sign and the cable and receiver delay.
+- Servo modes OFF, ACQUIRE (frequency steps on the pulse-to-pulse change,
+  then one jam), TRACK (PI with the te clamp holding the integrator,
+  conditional integration at the y limits, lock and loss-of-lock detectors,
+  phase-jump detection) and HOLDOVER (entry on LOS or GNSS_OK low, exit after
+  REACQ_CNT pulses with no step in y, or through one jam).
+- Learning of the average and the aging over windows of 2^W slots with a
+  smoothed slope, discarded cut windows, and a holdover prediction that adds
+  the drift every slot with no multiply; learned values readable and
+  writable.
+- One shared multiply-add unit with its own micro-op table, one routine at a
+  time, at most 118 ticks from a pulse or slot close to its load tick.
+- APB4 registers with ten interrupts. The C register header is
+  `sw/kfl_gnss_regs.h`.
+
+The block is specified in the Khojak GNSS disciplining design specification
+(`doc/gnss_design.rst`) and the Khojak GNSS disciplining interface
+specification (`doc/gnss_interface.rst`). Its top is `kfl_gnss_top`, its file
+list `rtl/kfl_gnss.f`, its constraints `syn/kfl_gnss.sdc` and its layout
+settings `pnr/kfl_gnss.mk`.
+
+The design review of every block, with the test or run that covers each
+finding, is in `doc/design_review.rst`, and the test plan of every block in
 `doc/test_plan.rst`.
 
 ## Building and testing
 
 `make ci` runs what CI runs. `bash .ci/run` installs what it needs first and
 then calls `make ci`. Targets that build one block take `BLOCK=kfl` (the
-default) or `BLOCK=dd`.
+default), `BLOCK=dd` or `BLOCK=gnss`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build of each block |
 | `make elab` | synthesis reads each whole block and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` (the DDMTD block's lists are `dd_*.list`) in the simulator, the longest acceptance tests at the shorter lengths of `dv/tests/short.txt` |
+| `make test` | the self-checking unit and top-level tests of `dv/tests/*.list` (the DDMTD block's lists are `dd_*.list`, the GNSS block's `gnss_*.list`) in the simulator, the longest acceptance tests at the shorter lengths of `dv/tests/short.txt` |
 | `make accept` | the tests of `dv/tests/short.txt` at the full lengths of their acceptance criteria (not part of `make ci`) |
-| `make formal` | SymbiYosys proofs of both blocks (`formal/`) |
+| `make formal` | SymbiYosys proofs of every block (`formal/`) |
 | `make mutants` | the mutation rows of the units whose own tests pass (`dv/mutants/`) |
 | `make coverage` | line and branch coverage of each block in Verilator and the test plan's cover points |
 | `make synth` | synthesis of one block for ASAP7: area, multiplier count, setup slack |
@@ -198,9 +257,33 @@ as `METRIC` lines.
 | proofs of the crossings, the deglitcher, the servo's update boundaries and the settings resend | proved | 4 unbounded `abc pdr` proofs pass, their cover tasks reach every cover point | `make formal` |
 | line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 100.0% of lines, 100.0% of branches, with the exclusions of `dv/cov/exclusions.txt`; 59 of 61 cover points, the two AVG_SAT points listed in `dv/cov/dd_known_unhit.txt` | `make coverage` |
 
+### GNSS block
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| sawtooth: ±10 ns in bridges, 2 ns rms receiver noise, locked, 1,000 pulses, 1PPS output against the true second | mean within ±1 ns, rms under 2 ns, correction off outside a bound | mean 0.016 ns, rms 0.934 ns; correction off at the same seed mean 0.227 ns, rms 6.85 ns (`gnss_sawtooth`, `gnss_sawtooth_off`) | `make test` |
+| acquisition from ±5 ppm equivalent (TPS 2^17) and ±0.3 s, both signs of each, and once in OSC mode | one jam, lock within 100 pulses, then within ±10 ns | one jam in each of 5 runs, lock at pulse 18 to 29, worst 1PPS error after lock 7.58 ns (`gnss_acquire_*`) | `make test` |
+| phase and frequency step response against the SciPy response, DIGITAL and OSC | within the test's tolerance | worst 3 and 272 phase units for the phase step (tolerances 262 and 486), 3 and 240 for the frequency step (tolerances 190 and 414) (`gnss_step_*`, `gnss_freq_step_*`) | `make test` |
+| noise response against the SciPy response, 3,000 pulses | output variance within the test's tolerance | 0.212 against 0.212 tick² (DIGITAL), 0.221 against 0.210 tick² (OSC), tolerance ±0.18 (`gnss_noise_*`) | `make test` |
+| holdover learning: 16 windows learned, then 2,000 pulses of holdover | drift within 5% of the aging, end error within 10% of ½·D·t², y equal to the p recursion every slot | drift -0.8% from the aging, end error 90 ticks against ½·D·t² of 2,458 ticks (3.7%), 2,000 of 2,000 holdover y equal to the recursion from the read-back a and d (`gnss_hold_learn`) | `make test` |
+| 1PPS edges across holdover entry and exit, DIGITAL and OSC | every edge equal to the edge model, to the fine code | 34 edges across entry and exit in each mode, 0 mismatches (`gnss_hold_edges_digital`, `gnss_hold_edges_osc`) | `make test` |
+| exit from holdover 60,000 ticks off at TPS 2^17, JAM_EN clear and set | slew exactly Kp·clamp per pulse, no overshoot; exactly one jam | 12 clamped pulses, mean slew -2,293.9 against Kp·clamp -2,293.8 ticks, lowest te -4,487 ticks; with JAM_EN one jam (`gnss_hold_clamp_slew`, `gnss_hold_clamp_jam`) | `make test` |
+| event to load tick of a routine, unit free / busy | under 256 ticks | pulse 31 to 48 / up to 102, close 7 to 36 / up to 73 ticks (`gnss_srv_*`, bound of the interface specification 118) | `make test` |
+| standard-cell area after synthesis, time scale included | under 5,000 µm² | 3,503 µm² | `make synth BLOCK=gnss` |
+| multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=gnss` |
+| worst setup slack after synthesis at 2.353 ns, slow corner | >= 0 | +144.6 ps | `make synth BLOCK=gnss` |
+| layout of the whole block (31,269 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +75.6 ps / +87.7 ps | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, fast corner | >= 0 | +411.8 ps / +15.3 ps | `make release BLOCK=gnss` |
+| synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=gnss` |
+| synthesized netlist: top-level test and reset from unknown state | pass, outputs known | `gnss_ctl_reg_reset` and the reset check pass | `make release BLOCK=gnss` |
+| proofs of the slot closes, QERR use, routine accounting, load ticks and holdover entries | proved | the pulse front end by k-induction (length 8) at TPS 8 to 64 and the servo by `abc pdr` with the mac abstracted, their cover tasks reach every cover point (see the known issues) | `make formal` |
+| mutation rows M62 to M91 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 25 run, 25 killed, 3 proved equivalent (`dv/mutants/equiv.py`), 2 waived with reasons | `make mutants` |
+| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 99.6% of lines, 99.7% of branches, with the exclusions of `dv/cov/exclusions.txt`; 70 of 71 cover points, SUM_SAT listed in `dv/cov/gnss_known_unhit.txt` | `make coverage` |
+
 ## Known issues
 
-### Both blocks
+### Every block
 
 - `make test` and the mutation runs take the longest acceptance tests at the
   shorter lengths of `dv/tests/short.txt`, so that CI fits its time on two
@@ -295,3 +378,44 @@ as `METRIC` lines.
   updates are shorter than a beat. WD_TICKS must exceed the LOS time plus one
   beat period, or the watchdog fires on a channel that is only losing its
   signal.
+
+### GNSS block
+
+- The servo's queue proof does not decide that a pulse event never finds the
+  pulse queue full (`abc pdr` had not ended after 1,200 s), and the order of
+  a slot's pulse and close routines is proved only as a bounded check of
+  depth 8 (the `order` task of `formal/gnss_srv.sby`, run by hand). That
+  check found a close routine that could run before its own slot's pulse
+  routine; the servo now runs a waiting pulse ahead of a later close (finding
+  GF8 of the design review). The servo is proved with the mac replaced by a
+  model of its handshake, and the pulse front end with a model of the time
+  scale that makes no seconds load.
+- The proofs assume pulses at least 128 ticks apart, which a receiver gives
+  with one pulse a second. The front end alone lets pulses of neighbouring
+  slots come a few ticks apart, and that case is neither proved nor tested.
+  Software that clears and sets EN every few ticks could hold a waiting pulse
+  off until the next one arrives, because the Y_BIAS load of each clearing
+  runs first. This was found by reasoning and is not handled.
+- Mutation rows M73 and M74 (two status flags of the mac written where no
+  later micro-op reads them) are waived as equivalent by reading, because a
+  miter with the two multipliers had not ended after 1,200 s.
+- STATUS.SUM_SAT can never be set: with W at most 16 and |i| at most Y_MAX,
+  the window sum stays below 2^63. Its cover point is the one listed unhit.
+- The servo's branch that holds a close back while an earlier pulse waits is
+  reached only by the bounded `order` check, not by a test, because the
+  servo's testbench model does not yet order routines that way.
+- The coverage run leaves out 13 GNSS tests (`dv/cov/omitted.txt`): the 12
+  longest loop and holdover runs, whose points the other tests reach, and
+  `gnss_srv_randinit`, whose seed draws no frequency step from Verilator's
+  random numbers, although the test passes in the simulator.
+- Software must not issue two time-scale steps within 80 ticks that together
+  pass a whole second, or two slot closes could come closer than the
+  servo's routines allow.
+- The register file refuses three settings beyond the ranges that the plan
+  names as refusals: a gain shift below -16, W outside 2 to 16 and LOS_SLOTS
+  of 0. Y_MAX resets to 0, so y stays 0 until software sets it.
+- At the top level the learning acceptance runs in DIGITAL mode only, and the
+  LEARNED interrupt, I_SAT and Y_SAT in TRACK and the negative limit of p are
+  checked only in the servo's own testbench.
+- Equivalence runs with the control rule off, as for the other blocks.
+  Metastability of the 1PPS synchronizer is not modelled.
