@@ -278,7 +278,7 @@ as `METRIC` lines.
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=gnss` |
 | synthesized netlist: top-level test and reset from unknown state | pass, outputs known | `gnss_ctl_reg_reset` and the reset check pass | `make release BLOCK=gnss` |
 | proofs of the slot closes, QERR use, routine accounting, load ticks and holdover entries | proved | the pulse front end by k-induction (length 8) at TPS 8 to 64 and the servo by `abc pdr` with the mac abstracted, their cover tasks reach every cover point (see the known issues) | `make formal` |
-| mutation rows M62 to M91 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 25 run, 25 killed, 3 proved equivalent (`dv/mutants/equiv.py`), 2 waived with reasons | `make mutants` |
+| mutation rows M62 to M91 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent (`dv/mutants/equiv.py`), 2 waived with reasons | `make mutants` |
 | line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 99.6% of lines, 99.7% of branches, with the exclusions of `dv/cov/exclusions.txt`; 70 of 71 cover points, SUM_SAT listed in `dv/cov/gnss_known_unhit.txt` | `make coverage` |
 
 ## Known issues
