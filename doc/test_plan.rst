@@ -1472,6 +1472,13 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - Jam, Collisions and ordering
      - ``gnss_ctl_jam_forward``, ``gnss_ctl_jam_back``
      - one close per slot across the jam, the reference moved with it
+   * - a pulse checked in the ticks around a jam
+     - Jam, Pulse checks, Collisions and ordering
+     - ``gnss_ctl_jam_window``
+     - a holdover exit jams by about half a second while the next slot's
+       pulse is checked one tick before to three ticks after the jam; the
+       window check uses the reference before or after the move as the model
+       says
    * - double pulse
      - Pulse checks, Errors
      - ``gnss_ctl_err_double``
