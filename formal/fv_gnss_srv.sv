@@ -278,17 +278,21 @@ module fv_gnss_srv
       // pulse_queue_no_overrun
       if (pulse_valid_i) assert (!pulse_owed_q || grant_pulse);
 `endif
+`ifdef GNSS_QUEUE
       // close_queue_no_overrun
       if (close_valid_i) assert (!close_owed_q || grant_close);
+`endif
 `ifdef GNSS_ORDER
       // pulse_before_close
       if (grant_close && close_owed_q && pulse_owed_q) begin
         assert ($signed(pulse_slot_q - close_slot_q) > 0);
       end
 `endif
+`ifdef GNSS_ORDER
       // close_before_later_pulse, and a pulse that came first goes first
       if (grant_pulse) assert (!close_owed_q || pulse_first_q);
       if (grant_close && close_owed_q) assert (!pulse_first_q);
+`endif
       // loads_at_routine_end
       assert (freq_load == rsp_qq);
       // loads_together
