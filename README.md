@@ -381,10 +381,13 @@ as `METRIC` lines.
 
 ### GNSS block
 
-- The servo's queue proof does not decide that a pulse event never finds the
-  pulse queue full (`abc pdr` had not ended after 1,200 s), and the order of
-  a slot's pulse and close routines is proved only as a bounded check of
-  depth 8 (the `order` task of `formal/gnss_srv.sby`, run by hand). That
+- Neither queue bound of the servo is proved: `abc pdr` had not decided that
+  a pulse never finds the pulse queue full after 1,200 s, and the close
+  queue's bound stopped ending within 900 s after the order fix below, so
+  both sit in the `queue` task of `formal/gnss_srv.sby`, run by hand, and are
+  checked by assertions in simulation. The order of a slot's pulse and close
+  routines is proved only as a bounded check of depth 8 (the `order` task,
+  run by hand). That
   check found a close routine that could run before its own slot's pulse
   routine; the servo now runs a waiting pulse ahead of a later close (finding
   GF8 of the design review). The servo is proved with the mac replaced by a
