@@ -392,19 +392,41 @@ granted:
 
 #. ``CTRL.EN`` is 0 and the mode is not OFF: OFF. The lock, the counts, the
    stored previous te_c and the first-pulse-after-jam mark are cleared, and a
-   load of ``y = Y_BIAS`` is queued on the close port. A close that waits at
-   that moment runs as this load, because the close routine in OFF is a load,
-   so it gives one load tick and not two.
+   load of ``y = Y_BIAS`` is queued on the close port. The queued load runs
+   as a LOAD routine only when neither queue holds an event. A waiting close
+   runs as this load, because the close routine in OFF is a load. A waiting
+   pulse is granted instead, and its routine in OFF loads the ``Y_BIAS`` of
+   its grant tick. Any grant drops the queued load, so one load tick is made
+   and not two. When EN is set again before the queued load is granted, the
+   change to ACQUIRE is made first and the load then runs as a LOAD routine
+   in ACQUIRE, which loads the new y (``Y_BIAS``).
 #. ``CTRL.EN`` is 1 and the mode is OFF: ACQUIRE with ``i = y = Y_BIAS``,
    I_SAT and Y_SAT cleared and no stored previous te_c. This change loads
    nothing, and the next routine loads the new y.
-#. A software write of a or d waits: it is applied (section Learning and
-   holdover).
+#. Software writes of a or d wait: one change applies every waiting write
+   (section Learning and holdover).
 #. A phase jump is pending in TRACK: ACQUIRE, lock cleared, PHASE_JUMP event
    (and UNLOCK if the loop was locked), no stored previous te_c.
 #. TRACK, locked, ``CTRL.HOLD_EN`` at 1, and LOS at 1 or GNSS_OK at 0:
    HOLDOVER, with the HOLDOVER event. The reacquisition and outlier counts
    are cleared, and ``p = i·2^16`` when no complete window exists.
+
+At most four changes are made while events wait. The servo counts the
+changes made in idle ticks in which an event (a pulse or a close) waits in
+its queue, and clears the count only in a tick in which no event waits.
+Events that wait one after another with no such tick between them therefore
+share the four. In an idle tick in which an event waits and the count is
+four, no change is made and the routine is granted. A change held back in
+this way is made once the count has been cleared, and the order of the list
+is kept. Without software writes fewer than four changes can be due while
+events wait, so the limit only acts when software writes ``CTRL`` or a
+learned value in that time.
+
+The limit never holds a holdover entry or a phase jump back past the next
+close routine. Both need TRACK, which every change other than a write of a or
+d leaves. One change applies every waiting write of a and d, and the APB bus
+carries at most one access in two ticks, so at most three changes can go
+ahead of the entry or the jump while events wait.
 
 A count reaches its limit N when count + 1 >= N, and a limit of 0 acts as 1.
 Counts are 8 bits and saturate. An empty slot moves no count except the
@@ -503,7 +525,9 @@ loop can lock, and it always falls outside a window.
 A close routine learns when learning runs in its grant tick, with n the count
 of slots in the window and W from ``LEARN.W`` (2 to 16) of the grant tick:
 
-#. ``sum = sat64(sum + i)``, and n goes up by one.
+#. ``sum = sum + i``, and n goes up by one. The sum needs no saturation,
+   because a window adds at most 2^16 values with ``|i| <= 2^47``, so it
+   stays within the signed 64-bit range.
 #. When n reaches 2^W the window ends, and ``a_new = sat48(sum >>> W)``.
 #. When the slope chain is intact, that is, the previous window ended in the
    slot just before this one began and learning ran throughout,
@@ -535,7 +559,11 @@ of a until reset.
 Software may write a and d while learning is not running, for example from a
 store of an earlier run. The write waits in the servo and is applied at the
 next change between routines, where it cannot meet a routine that reads the
-same value, and a later write before then replaces it. A write of a sets a,
+same value. A waiting write of a and a waiting write of d are held
+separately. A later write of a replaces a waiting write of a, and a later
+write of d replaces a waiting write of d, but a write of one never replaces
+a waiting write of the other. One change applies every waiting write, so a
+waiting a and a waiting d are applied in the same tick. A write of a sets a,
 ``p = a·2^16``, clears P_SAT, counts a complete window and starts no slope
 chain. A write of d sets d, clears D_SAT and sets LEARNED without an
 interrupt.
@@ -565,16 +593,14 @@ interrupt.
      - 16
      - complete windows
 
-Each of I_SAT, Y_SAT, SUM_SAT, P_SAT and D_SAT shows whether the last write of
-its value was clamped, and a routine that does not write the value leaves the
+Each of I_SAT, Y_SAT, P_SAT and D_SAT shows whether the last write of its
+value was clamped, and a routine that does not write the value leaves the
 bit. A slope sets D_SAT when d_new or the new d was clamped and clears it
 when neither was. A first slope whose d_new was clipped thus shows D_SAT.
-The ACQUIRE write ``y = i``
-clears Y_SAT, the change from OFF to ACQUIRE clears I_SAT and Y_SAT, a write of
-a clears P_SAT and a write of d clears D_SAT. SUM_SAT cannot be set in
-practice, because with W at most 16 and ``|i|`` at most 2^47 - 1 the sum stays
-below 2^63. CLAMP shows whether the te_c of the last pulse routine, in any
-mode, was outside the clamp. BUSY is 1 while a routine runs or an event or
+The ACQUIRE write ``y = i`` clears Y_SAT, the change from OFF to ACQUIRE
+clears I_SAT and Y_SAT, a write of a clears P_SAT and a write of d clears
+D_SAT. CLAMP shows whether the te_c of the last pulse routine, in any mode,
+was outside the clamp. BUSY is 1 while a routine runs or an event or
 the queued load waits.
 
 When ``Y_MAX`` is lowered below the present ``|y|``, the limit flags of the
@@ -612,7 +638,8 @@ Each routine is a fixed sequence from a constant micro-op table. Each
 micro-op computes ``dst = range(C ± shift(X))``, where X is an operand or the
 product of ``kfl_mul``, the shift is a constant, a gain shift, W, 16 - W,
 W - 1 or D_SHIFT (left for negative amounts, saturating), and the range is
-signed 24, 40, 48 or 64 bits, ±Y_MAX, or the jam limit. A rounding micro-op
+signed 24, 40, 48 or 64 bits, ±Y_MAX, the jam limit, or none for the window
+sum, which cannot leave 64 bits. A rounding micro-op
 shifts by k - 1, adds one and halves, which equals ``round_k``. Each clamp
 and flag is taken from the exact sum. One micro-op is in flight at a time
 through the stages read, multiply (only with a product), align (only with a
@@ -661,11 +688,11 @@ Timing
 A routine runs through these ticks:
 
 #. Event tick E: the front end's pulse or close event is 1, and the event
-   enters its queue, one deep, at the end of the tick.
+   enters its queue at the end of the tick.
 #. Grant tick G: the servo is idle and makes no change between routines. It
    raises the request and the idle unit grants it in the same tick, so
-   G = E + 1 when the unit is free. The settings of this tick are the
-   routine's settings.
+   G = E + 1 when the unit is free and no change is due. The settings of this
+   tick are the routine's settings.
 #. Response tick R = G + L, with L the unit's latency below. The jam and the
    slew word are taken from the response.
 #. Apply tick R + 1: the servo writes the results to its state and makes the
@@ -736,26 +763,64 @@ Settings are read at these points:
 A setting written while a routine runs is therefore used from the next
 routine on.
 
-A slot's pulse routine always runs before its close routine. A pulse and the
-close of the slot before it can arrive in the same tick, and the close is then
-granted first. A pulse that arrives before its own slot's close can still be
-waiting when the close arrives, if the servo's idle tick went to a change
-between routines or a LOAD routine was running. The close request then steps
-aside until that pulse is granted, so routines always run in the order of
-their events. The order rests on two closes being more than 80 ticks apart,
-which the slot rule gives, since the position must advance a whole second
-between closes and a jam moves it by less than half a second. Only software
-steps in OFF, two of them within 80 ticks that together pass a whole second,
-could bring two closes closer, and software must not issue them. A close that
-arrives while a pulse routine runs waits for its load tick, and so does a
-pulse that arrives during a close routine. A TRACK pulse in the tick of a
-window-ending close waits longest among routines of one slot, 75 ticks from
-event to load tick. A pulse that follows another by less than a routine can
-wait for the running pulse routine and then for a queued close, 114 ticks at
-most. Each change between routines takes one idle tick, which can add up to
-four more. A routine therefore ends within 118 ticks of its event, under the
-budget of 256, and because ``TPS`` is at least 4,096 neither queue can
-overflow.
+Routines run in the order of their events. A slot's pulse routine always
+runs before its close routine. A pulse and the close of the slot before it can
+arrive in the same tick, and the close is then granted first, because the
+close port wins the arbiter. A pulse that arrives before its own slot's close
+can still be waiting when the close arrives, if the servo's idle ticks went to
+changes between routines or a LOAD routine was running. The close request then
+steps aside until that pulse is granted. The queued load is requested only
+while neither queue holds an event, so a LOAD routine never runs ahead of a
+waiting event. It can still be granted in the event tick itself, because the
+event enters its queue at the end of that tick.
+
+An event is granted within 78 ticks of its event tick, and its load tick
+follows the event tick by at most 125 ticks, whatever software writes.
+Because closes are far apart, the events that share one count of changes are
+at most a pulse of slot N, the close of slot N and a pulse of slot N + 1,
+P(N), C(N) and P(N+1). The longest wait is that of P(N+1) when it arrives in
+the grant tick of P(N) and P(N) was granted in the tick after its own event.
+P(N+1) then waits for the TRACK routine of P(N) (39 ticks), a window-ending
+close (35 ticks) and four changes, so it is granted 78 ticks after its
+event. Through the register file no change can go ahead of a window-ending
+close, because a write of a or d is refused while learning runs and every
+other change stops learning. Writes of a or d at the servo's own port can go
+ahead of it, and they then use up the changes that would follow it. The four
+changes after the close can take the servo through OFF to ACQUIRE, and the
+ACQ routine of P(N+1) then has its load tick 78 + 47 = 125 ticks after the
+event. An ACQ routine of P(N) is followed at most by an ADVANCE close,
+because the hand-over from ACQUIRE leaves the loop unlocked and no change
+sets the lock, so that path is shorter. The front end keeps two pulse events
+at least two ticks apart, so P(N+1) can only arrive in the grant tick of
+P(N) when a change went ahead of P(N). Through the front end both bounds are
+therefore one tick lower, 77 and 124 ticks, as the interface specification
+states.
+
+A close is granted at most 56 ticks after its event, behind a LOAD granted in
+the event tick of P(N), four changes and the ACQ routine of P(N). Its load
+tick follows its event by at most 74 ticks, for a TRACK routine of P(N)
+granted in the close's event tick and a window-ending close, or by 78 ticks
+with four writes of a or d at the servo's port between them. A pulse with no
+event ahead of it waits at most 10 ticks, for a LOAD granted in its event
+tick and four changes. All these are under the budget of 256 ticks. ``kfl_gnss_pkg`` holds the bounds at the
+servo's port, 78 and 125 ticks, as ``GrantBound`` and ``LoadBound``, with the
+limit of four as ``MaxChanges``.
+
+The close queue is one deep, and the pulse queue holds two pulses, a head
+and a tail. Each entry records whether its pulse arrived before the waiting
+close, and the close request steps aside while the head did. The head feeds
+the pulse request. A pulse that arrives in the tick in which the head is
+granted takes the head when the tail is empty, and the tail otherwise. The
+tail fills only when P(N+1) arrives while P(N) still waits behind a LOAD or
+changes, which is at most 10 ticks. Closes are at least ``TPS/2`` ticks apart,
+because the position must pass ``TPS/2`` between closes and a jam moves it by
+less than half a second. With ``TPS`` at least 4,096 a close is therefore
+granted long before the next one arrives, and a third pulse, which needs that
+next close, cannot arrive while two pulses wait. A pulse that found both
+entries full would be dropped, which keeps the order of the waiting routines.
+Only software steps in OFF, two of them within 77 ticks that together pass a
+whole second, could bring two closes closer, and software must not issue
+them.
 
 Registers
 ---------
@@ -809,7 +874,7 @@ Errors
      - the last write is used, ``OVERWRITE_CNT``
    * - te_c beyond the clamp
      - clamped, ``STATUS.CLAMP``, integrator held
-   * - i, y, sum, p or d at a limit
+   * - i, y, p or d at a limit
      - saturates, never wraps, status bit
    * - a refused register write or an unmapped address
      - PSLVERR, no effect

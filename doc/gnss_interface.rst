@@ -296,7 +296,7 @@ set is accepted and changes nothing, except that it clears a counter.
      - RO
      - 0x0
      - [1:0] MODE (0 OFF, 1 ACQUIRE, 2 TRACK, 3 HOLDOVER), [2] LOCKED,
-       [3] LOS, [4] CLAMP, [5] I_SAT, [6] Y_SAT, [7] SUM_SAT, [8] P_SAT,
+       [3] LOS, [4] CLAMP, [5] I_SAT, [6] Y_SAT, [7] reserved, [8] P_SAT,
        [9] D_SAT, [10] LEARNED, [11] QERR_FRESH, [12] REF_VALID,
        [13] SLEW_ACTIVE, [14] BUSY, [15] LEARNING
    * - 0x00C
@@ -593,10 +593,10 @@ servo's present value of that word. The stage is 0 after reset and is kept
 after a commit, so an ``A_HI`` write without an ``A_LO`` write since reset
 commits a low word of 0. ``D_LO`` and ``D_HI`` work in the same way with a
 stage of their own. The commit reaches the servo in the tick after the access
-phase and waits there until the servo is idle, as the design specification
-gives in section Learning and holdover. Because LEARNING is checked in the
-access phase, a commit accepted in the tick before learning starts is still
-applied. Reads of ``A_LO`` and ``D_LO`` show the servo's present a and d.
+phase and waits there for a change between routines (section Collisions and
+ordering). Because LEARNING is checked in the access phase, a commit accepted
+in the tick before learning starts is still applied. Reads of ``A_LO`` and
+``D_LO`` show the servo's present a and d.
 
 Y_MAX and Y_BIAS
 ~~~~~~~~~~~~~~~~
@@ -623,9 +623,9 @@ increment stays y, and SLEW_ACTIVE reads 0 from the tick after that load
 tick. While a slew is armed, also one of length 0, a CTRL write that sets EN
 is refused.
 Two TOD_STEP commands that together move the position by a whole second or
-more must be at least 80 ticks apart, to keep two slot closes further apart
-than the longest routine. ``TOD_TICKS`` reads the tick count of the
-access tick and latches the seconds of that tick for ``TOD_SEC``.
+more must be more than 77 ticks apart, to keep two slot closes further
+apart than the grant bound (section Latencies). ``TOD_TICKS`` reads the tick
+count of the access tick and latches the seconds of that tick for ``TOD_SEC``.
 
 Interrupts
 ----------
@@ -765,24 +765,42 @@ the close event in tick c + 3. With the shared unit free, the load tick is:
    * - close in HOLDOVER (HOLD)
      - c + 19
 
-When the unit is busy a routine waits for the other one to reach its load
-tick, and is granted in that load tick. A TRACK pulse whose event falls in
-the tick of a window-ending close has its load tick 75 ticks after its
-event. When a second pulse follows the first by less than a routine, it can
-wait for the running pulse routine and then for a queued close, which gives
-at most 114 ticks (TRACK pulse, window close, TRACK pulse). A change between
-routines adds one tick each, and at most four can fall before a routine.
-A load tick therefore follows its event by at most 118 ticks, under the
-limit of 256 ticks that the design budgets.
+When the unit is busy a routine waits for the running one to reach its load
+tick, and is granted in that load tick unless a change between routines is
+due. Each change takes one idle tick. The servo counts the changes made in
+idle ticks in which an event waits in either queue, and clears the count only
+in a tick in which no event waits. Events that wait one after another with no
+such tick between them share one count, and changes made in an event tick are
+not counted. In an idle tick in which an event waits and the count is four,
+no change is made and the routine is granted. The queued load after EN is
+cleared is granted only while no event waits (section Collisions and
+ordering).
+
+Whatever software writes, a routine is granted at most 77 ticks after its
+event tick (q + 3 or c + 3), and its load tick follows the event tick by at
+most 124 ticks, under the limit of 256 ticks that the design budgets. The
+longest wait is that of the second of two pulses of neighbouring slots when
+it and the close between them arrive in the tick after the first pulse is
+granted. It waits for the rest of the first pulse's TRACK routine, the
+window-ending close and four changes, and the changes can make its own
+routine an ACQ. A close is granted at most 56 ticks after its event, and its
+load tick follows that event by at most 74 ticks. These bounds assume closes
+more than 77 ticks apart, which the slot rule gives with ``TPS`` at least
+4,096. The design specification derives them under Shared arithmetic,
+Timing.
 
 Changes between routines (enable, disable, a waiting write of a or d, a
-phase jump, holdover entry) are made in the first idle tick in which their
-condition holds, and show in ``STATUS`` from the next tick. Their interrupt
-bits read 1 one tick after that. For a write of ``CTRL`` that sets EN while
-the servo is idle, ``STATUS.MODE`` reads ACQUIRE from tick a + 2. For a write
-that clears EN while the servo is idle, MODE reads OFF from a + 2 and
-``freq_load_o`` loads ``Y_BIAS`` in tick a + 8. A holdover entry by LOS with
-the servo idle reads HOLDOVER from c + 4.
+phase jump, holdover entry) are made one in each idle tick, in the order that
+the design specification gives under Servo, Modes, while the count allows
+them, and show in ``STATUS`` from the next tick. Their interrupt bits read 1
+one tick after that. For a write of ``CTRL`` that sets EN while the servo is
+idle and the count is below four, ``STATUS.MODE`` reads ACQUIRE from tick
+a + 2. For a write that clears EN under the same conditions, MODE reads OFF
+from a + 2, and ``freq_load_o`` loads ``Y_BIAS`` in tick a + 8, by a LOAD
+routine or by the routine of a waiting close. A pulse that waits in tick
+a + 2 ahead of any close, its event in a + 1 or earlier, is granted in a + 2
+instead, and its MEAS routine loads ``Y_BIAS`` in a + 32. A holdover entry
+by LOS with the servo idle reads HOLDOVER from c + 4.
 
 Collisions and ordering
 -----------------------
@@ -843,8 +861,28 @@ Collisions and ordering
        granted first.
    * - a close event while a pulse routine runs, or a pulse event while a
        close routine runs
-     - The event waits in its queue, one deep, and its routine is granted in
-       the load tick of the running one.
+     - The event waits in its queue, which holds two pulses or one close,
+       and its routine is granted in the load tick of the running one, or
+       after the changes between routines that the count still allows then.
+   * - a pulse of slot N, the close of slot N and a pulse of slot N + 1
+       within a few ticks
+     - The routines run in event order: pulse N, close N, pulse N + 1, and
+       none is lost. Pulse N + 1 waits behind pulse N in the pulse queue. The
+       three share one count, so at most four changes go ahead of them all,
+       and pulse N + 1 is granted at most 77 ticks after its event.
+   * - a pulse event in the tick in which the pulse ahead of it is granted
+     - The new pulse waits first in the pulse queue, or second when two
+       pulses waited.
+   * - a pulse event while two pulses wait
+     - Cannot occur while closes are more than 77 ticks apart, because the
+       third pulse needs a later close. The new pulse would be dropped, and
+       the waiting routines keep their order.
+   * - five or more changes between routines due while events wait, as
+       when software writes ``CTRL`` or a learned value every few ticks
+     - The first four are made in consecutive idle ticks, and the waiting
+       routines are then granted one after another with no change between
+       them. The others wait and are made in their order once a tick in
+       which no event waits has cleared the count.
    * - a setting written while a routine runs
      - The routine uses the settings of its grant tick, and a write whose
        access phase is in the grant tick or later counts from the next
@@ -852,24 +890,42 @@ Collisions and ordering
        settings of every tick.
    * - ``CTRL.EN`` cleared while a routine runs
      - The routine completes in its mode and loads its y. The mode reads OFF
-       from the tick after its load tick, and ``Y_BIAS`` is loaded 7 ticks
-       after that load tick, before any queued routine.
+       from the tick after its load tick. With no event queued, or with a
+       queued close whose event came no later than any queued pulse,
+       ``Y_BIAS`` is loaded 7 ticks after that load tick by a LOAD routine
+       (the close's own routine when a close waits). A queued pulse whose
+       event came before any queued close is granted first instead, in OFF,
+       and its routine is the load: ``Y_BIAS`` is loaded 31 ticks after that
+       load tick, and the queued load is dropped. A LOAD never runs ahead of
+       a waiting event.
+   * - ``CTRL.EN`` cleared and set again before the queued load is granted
+     - The change to ACQUIRE is made first, and the queued load then runs as
+       a LOAD routine in ACQUIRE, which loads the y of ACQUIRE (``Y_BIAS``).
+       A routine granted before it drops it, as in OFF.
    * - ``CTRL.EN`` set while a routine runs in OFF
      - The routine completes and loads ``Y_BIAS``. The mode reads ACQUIRE
        from the tick after its load tick.
    * - ``CTRL.GNSS_OK`` cleared
      - Pulses qualified from tick a + 1 are ignored. A locked TRACK with
-       HOLD_EN enters HOLDOVER in the first idle tick from a + 1, and the
-       next close routine is the first close in HOLDOVER.
+       HOLD_EN enters HOLDOVER in the first idle tick from a + 1 in which no
+       earlier change of their order is due, and the next close routine is
+       the first close in HOLDOVER.
    * - a close raises LOS while TRACK is locked with HOLD_EN
      - The servo enters HOLDOVER before it grants that close's routine, in
-       the first idle tick from c + 3. That close routine is therefore the
+       the first idle tick from c + 3 in which no earlier change of their
+       order is due. That close routine is therefore the
        first close in HOLDOVER: it cuts the open window and loads y from the
        prediction.
    * - ``A_HI`` or ``D_HI`` written while learning is off
-     - The value waits and is applied in the first idle tick of the servo,
-       and reads back from the tick after. A second write before then
-       replaces it.
+     - The commit is applied in the first idle tick from a + 2 in which no
+       earlier change of their order is due and the count allows a change.
+       ``A_LO`` or ``D_LO`` reads the new value from the tick after, which is
+       a + 3 when the servo is idle in a + 2 with no earlier change due and
+       the count below four. A waiting write of a and a waiting write of d are
+       held separately, and one change applies both. A later write of a
+       replaces a waiting write of a, and a later write of d replaces a
+       waiting write of d. A write of one never replaces a waiting write of
+       the other.
    * - ``A_LO``, ``A_HI``, ``D_LO`` or ``D_HI`` written while learning runs
      - PSLVERR, no effect.
    * - ``STEER``, ``TPS``, ``CMD`` or ``SEC_SET`` written while the servo is

@@ -215,13 +215,13 @@ module kfl_gnss_mac
       default: '0},
 
     // LEARN
-    '{dst: DstSum, x: OpdInteg, c: OpdSum, wide: 1'b1, range: RangeS64, default: '0},
+    '{dst: DstSum, x: OpdInteg, c: OpdSum, wide: 1'b1, default: '0},
     '{dst: DstPred, x: OpdDrift, c: OpdPred, wide: 1'b1, range: RangeS64, default: '0},
     '{dst: DstSlew, x: OpdY, c: OpdSlewRate, x_digital: 1'b1, range: RangeS48, last: 1'b1,
       default: '0},
 
     // WINDOW
-    '{dst: DstSum, x: OpdInteg, c: OpdSum, wide: 1'b1, range: RangeS64, default: '0},
+    '{dst: DstSum, x: OpdInteg, c: OpdSum, wide: 1'b1, default: '0},
     '{dst: DstAvgNew, x: OpdSum, c: OpdZero, shift: ShWin, wide: 1'b1, range: RangeS48,
       default: '0},
     '{dst: DstTemp, x: OpdAvg, c: OpdAvgNew, sign: SignMinus, default: '0},
@@ -345,7 +345,6 @@ module kfl_gnss_mac
   logic y_lo_q;
   logic i_sat_q;
   logic y_sat_q;
-  logic sum_sat_q;
   logic d_sat_q;
   logic p_sat_q;
   logic slope_sat_q;
@@ -761,7 +760,6 @@ module kfl_gnss_mac
       y_lo_q       <= 1'b0;
       i_sat_q      <= granted_req.i_sat;
       y_sat_q      <= granted_req.y_sat;
-      sum_sat_q    <= granted_req.sum_sat;
       d_sat_q      <= granted_req.d_sat;
       p_sat_q      <= granted_req.p_sat;
       slope_sat_q  <= 1'b0;
@@ -795,10 +793,7 @@ module kfl_gnss_mac
           y_lo_q <= at_min;
         end
         DstSlew: slew_q <= clamped[YW-1:0];
-        DstSum: begin
-          sum_q     <= clamped;
-          sum_sat_q <= !in_range;
-        end
+        DstSum: sum_q <= clamped;
         DstAvgNew: a_new_q <= clamped[YW-1:0];
         DstDrift: begin
           d_q     <= clamped[DriftW-1:0];
@@ -834,7 +829,6 @@ module kfl_gnss_mac
     rsp_o.y          = y_q;
     rsp_o.y_sat      = y_sat_q;
     rsp_o.sum        = sum_q;
-    rsp_o.sum_sat    = sum_sat_q;
     rsp_o.a          = a_new_q;
     rsp_o.d          = d_q;
     rsp_o.d_sat      = d_sat_q;
@@ -924,6 +918,11 @@ module kfl_gnss_mac
       state_q == StClamp && uop_q.dst == DstJam |->
       (CmpW'($signed(clamped[JamW-1:0])) <= limit_wide)
       && (CmpW'($signed(clamped[JamW-1:0])) >= -limit_wide));
+
+  // the window sum adds at most 2^16 values below 2^47, so it cannot leave 64 bits
+  window_sum_inside :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      state_q == StClamp && uop_q.dst == DstSum |-> fits(value, WideW));
 
   wide_sum_exact :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -148,13 +148,12 @@ package kfl_gnss_pkg;
   localparam int unsigned CtrlLearnEn = 8;
   localparam int unsigned CtrlW = 9;
 
-  // STATUS bits, mode in [1:0]
+  // STATUS bits, mode in [1:0], bit 7 reserved
   localparam int unsigned StatLocked = 2;
   localparam int unsigned StatLos = 3;
   localparam int unsigned StatClamp = 4;
   localparam int unsigned StatISat = 5;
   localparam int unsigned StatYSat = 6;
-  localparam int unsigned StatSumSat = 7;
   localparam int unsigned StatPSat = 8;
   localparam int unsigned StatDSat = 9;
   localparam int unsigned StatLearned = 10;
@@ -309,7 +308,6 @@ package kfl_gnss_pkg;
     logic clamp;
     logic i_sat;
     logic y_sat;
-    logic sum_sat;
     logic p_sat;
     logic d_sat;
     logic learned;
@@ -329,6 +327,13 @@ package kfl_gnss_pkg;
   localparam int unsigned NumMacReq = 2;
 
   localparam int unsigned JamW = TickW + FineW;
+
+  // routine order limits, in ticks from the event tick. The longest wait is that of a pulse that
+  // comes in the grant tick of the pulse before it, behind that TRACK routine (39), a window close
+  // (35) and the four changes of their cluster, and the changes can make its own routine an ACQ (47).
+  localparam int unsigned MaxChanges = 4;
+  localparam int unsigned GrantBound = 78;
+  localparam int unsigned LoadBound = 125;
 
   // mac routines
   typedef enum logic [2:0] {
@@ -374,7 +379,6 @@ package kfl_gnss_pkg;
     logic signed [PredW-1:0] p;
     logic i_sat;
     logic y_sat;
-    logic sum_sat;
     logic d_sat;
     logic p_sat;
   } kfl_gnss_mac_req_t;
@@ -392,7 +396,6 @@ package kfl_gnss_pkg;
     logic signed [YW-1:0] y;
     logic y_sat;
     logic signed [SumW-1:0] sum;
-    logic sum_sat;
     logic signed [YW-1:0] a;
     logic signed [DriftW-1:0] d;
     logic d_sat;

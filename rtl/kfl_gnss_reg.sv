@@ -538,7 +538,6 @@ module kfl_gnss_reg
     status_word[StatClamp] = srv_stat_i.clamp;
     status_word[StatISat] = srv_stat_i.i_sat;
     status_word[StatYSat] = srv_stat_i.y_sat;
-    status_word[StatSumSat] = srv_stat_i.sum_sat;
     status_word[StatPSat] = srv_stat_i.p_sat;
     status_word[StatDSat] = srv_stat_i.d_sat;
     status_word[StatLearned] = srv_stat_i.learned;

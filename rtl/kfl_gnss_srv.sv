@@ -46,6 +46,7 @@ module kfl_gnss_srv
   localparam int unsigned CountW = WExpW + 13;
   localparam logic [WExpW-1:0] WExpMin = WExpW'(2);
   localparam logic [WExpW-1:0] WExpMax = WExpW'(16);
+  localparam int unsigned ChangeCountW = $clog2(MaxChanges + 1);
 
   typedef enum logic [1:0] {
     JobIdle,
@@ -91,7 +92,6 @@ module kfl_gnss_srv
   logic have_window_q;
   logic learned_q;
   logic learn_ok_q;
-  logic sum_sat_q;
   logic d_sat_q;
   logic p_sat_q;
   logic avg_wr_q;
@@ -99,13 +99,17 @@ module kfl_gnss_srv
   logic signed [YW-1:0] avg_wr_value_q;
   logic signed [DriftW-1:0] drift_wr_value_q;
 
-  // event queues, one deep each
+  // event queues, pulses two deep and closes one deep
   logic pulse_pend_q;
   pulse_t pulse_q;
+  logic pulse_tail_pend_q;
+  pulse_t pulse_tail_q;
   logic close_pend_q;
   close_t close_q;
   logic pulse_older_q;
+  logic pulse_tail_older_q;
   logic load_pend_q;
+  logic [ChangeCountW-1:0] change_count_q;
 
   // routine in flight
   job_e job_q;
@@ -139,6 +143,10 @@ module kfl_gnss_srv
   logic go_jump;
   logic go_hold;
   logic boundary;
+  logic event_waits;
+  logic changes_capped;
+  logic pulse_to_head;
+  logic pulse_to_tail;
   logic grant_close;
   logic grant_pulse;
   logic grant;
@@ -153,7 +161,12 @@ module kfl_gnss_srv
   assign go_learn_wr = avg_wr_q || drift_wr_q;
   assign go_jump = jump_q && mode_q == GM_TRACK;
   assign go_hold = mode_q == GM_TRACK && locked_q && cfg_i.hold_en && (los_i || !cfg_i.gnss_ok);
-  assign boundary = idle && (go_off || go_on || go_learn_wr || go_jump || go_hold);
+
+  // at most MaxChanges changes while events wait
+  assign event_waits = pulse_pend_q || close_pend_q;
+  assign changes_capped = event_waits && change_count_q >= ChangeCountW'(MaxChanges);
+  assign boundary = idle && !changes_capped &&
+      (go_off || go_on || go_learn_wr || go_jump || go_hold);
 
   // requests
   logic [WExpW-1:0] w_exp;
@@ -230,7 +243,6 @@ module kfl_gnss_srv
     req_common.p          = pred_q;
     req_common.i_sat      = i_sat_q;
     req_common.y_sat      = y_sat_q;
-    req_common.sum_sat    = sum_sat_q;
     req_common.d_sat      = d_sat_q;
     req_common.p_sat      = p_sat_q;
 
@@ -242,11 +254,12 @@ module kfl_gnss_srv
 
   always_comb begin
     mac_req_valid_o = '0;
-    // The close port wins the arbiter, so it steps aside while a pulse that came before the close
-    // waits. A pulse one tick ahead of its slot's close can still wait when a change between
-    // routines takes the idle tick.
+    // The close port wins the arbiter, so it steps aside while the head pulse came before it, as a
+    // change between routines can leave one a tick ahead of its slot's close. The queued load waits
+    // for both queues to empty, because the routine of a waiting pulse makes the load.
     if (idle && !boundary) begin
-      mac_req_valid_o[MacPortClose] = (close_pend_q || load_pend_q) && !pulse_older_q;
+      mac_req_valid_o[MacPortClose] = (close_pend_q || (load_pend_q && !pulse_pend_q)) &&
+          !pulse_older_q;
       mac_req_valid_o[MacPortPulse] = pulse_pend_q;
     end
   end
@@ -260,11 +273,8 @@ module kfl_gnss_srv
   // queues and routine sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pulse_pend_q <= 1'b0;
-      pulse_q      <= '0;
       close_pend_q <= 1'b0;
       close_q      <= '0;
-      pulse_older_q <= 1'b0;
       job_q        <= JobIdle;
       job_pulse_q  <= 1'b0;
       job_op_q     <= MOP_LOAD;
@@ -278,24 +288,11 @@ module kfl_gnss_srv
       unlock_cnt_q <= '0;
       reacq_cnt_q  <= '0;
     end else begin
-      if (pulse_valid_i) begin
-        pulse_pend_q <= 1'b1;
-        pulse_q      <= pulse_i;
-      end else if (grant_pulse) begin
-        pulse_pend_q <= 1'b0;
-      end
-
       if (close_valid_i) begin
         close_pend_q <= 1'b1;
         close_q      <= close_i;
       end else if (grant_close && close_pend_q) begin
         close_pend_q <= 1'b0;
-      end
-
-      if (grant_pulse) begin
-        pulse_older_q <= 1'b0;
-      end else if (close_valid_i && pulse_pend_q) begin
-        pulse_older_q <= 1'b1;
       end
 
       unique case (job_q)
@@ -394,7 +391,6 @@ module kfl_gnss_srv
       learned_q        <= 1'b0;
       d_sat_q          <= 1'b0;
       p_sat_q          <= 1'b0;
-      sum_sat_q        <= 1'b0;
       load_pend_q      <= 1'b0;
       avg_wr_q         <= 1'b0;
       drift_wr_q       <= 1'b0;
@@ -497,7 +493,6 @@ module kfl_gnss_srv
         drift_q     <= mac_rsp_i.d;
         d_sat_q     <= mac_rsp_i.d_sat;
         avg_q       <= mac_rsp_i.a;
-        sum_sat_q   <= mac_rsp_i.sum_sat;
       end
 
       if (apply_pulse) begin
@@ -606,6 +601,63 @@ module kfl_gnss_srv
     end
   end
 
+  // A pulse takes the head when the queue is empty or the head leaves with no tail behind it.
+  // One that finds both entries full is dropped, so the order of the waiting ones is kept.
+  assign pulse_to_head = pulse_valid_i && (!pulse_pend_q || (grant_pulse && !pulse_tail_pend_q));
+  assign pulse_to_tail = pulse_valid_i && pulse_pend_q && (grant_pulse == pulse_tail_pend_q);
+
+  // pulse queue, each entry marked when it came before the waiting close
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_pend_q       <= 1'b0;
+      pulse_q            <= '0;
+      pulse_older_q      <= 1'b0;
+      pulse_tail_pend_q  <= 1'b0;
+      pulse_tail_q       <= '0;
+      pulse_tail_older_q <= 1'b0;
+    end else begin
+      if (pulse_to_head) begin
+        pulse_pend_q <= 1'b1;
+        pulse_q      <= pulse_i;
+      end else if (grant_pulse) begin
+        pulse_pend_q <= pulse_tail_pend_q;
+        pulse_q      <= pulse_tail_q;
+      end
+
+      if (pulse_to_tail) begin
+        pulse_tail_pend_q <= 1'b1;
+        pulse_tail_q      <= pulse_i;
+      end else if (grant_pulse) begin
+        pulse_tail_pend_q <= 1'b0;
+      end
+
+      if (pulse_to_head) begin
+        pulse_older_q <= 1'b0;
+      end else if (grant_pulse) begin
+        pulse_older_q <= pulse_tail_pend_q && (pulse_tail_older_q || close_valid_i);
+      end else if (close_valid_i && pulse_pend_q) begin
+        pulse_older_q <= 1'b1;
+      end
+
+      if (grant_pulse || pulse_to_tail) begin
+        pulse_tail_older_q <= 1'b0;
+      end else if (close_valid_i && pulse_tail_pend_q) begin
+        pulse_tail_older_q <= 1'b1;
+      end
+    end
+  end
+
+  // changes made while events wait, counted until both queues are empty
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_count_q <= '0;
+    end else if (!event_waits) begin
+      change_count_q <= '0;
+    end else if (boundary) begin
+      change_count_q <= change_count_q + 1'b1;
+    end
+  end
+
   // window sum and slope chain, cut whenever learning stops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -662,7 +714,6 @@ module kfl_gnss_srv
     stat_o.clamp     = clamp_q;
     stat_o.i_sat     = i_sat_q;
     stat_o.y_sat     = y_sat_q;
-    stat_o.sum_sat   = sum_sat_q;
     stat_o.p_sat     = p_sat_q;
     stat_o.d_sat     = d_sat_q;
     stat_o.learned   = learned_q;
@@ -731,7 +782,7 @@ module kfl_gnss_srv
 
   pulse_queue_no_overrun :
   assert property (@(posedge clk_i) disable iff (reset_active)
-      pulse_valid_i |-> !pulse_pend_q || grant_pulse);
+      pulse_valid_i |-> !pulse_tail_pend_q || grant_pulse);
 
   close_queue_no_overrun :
   assert property (@(posedge clk_i) disable iff (reset_active)
@@ -746,6 +797,11 @@ module kfl_gnss_srv
   assert property (@(posedge clk_i) disable iff (reset_active)
       grant_pulse |-> !close_pend_q || pulse_older_q);
 
+  pulse_queue_in_order :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      pulse_tail_pend_q |-> pulse_pend_q && $signed(pulse_tail_q.slot - pulse_q.slot) > 0 &&
+      (pulse_older_q || !pulse_tail_older_q));
+
   // a loop update needs a pulse that came after the last one
   logic loop_update;
   logic pulse_since_update_q;
@@ -758,7 +814,7 @@ module kfl_gnss_srv
     end else if (pulse_valid_i) begin
       pulse_since_update_q <= 1'b1;
     end else if (loop_update) begin
-      pulse_since_update_q <= 1'b0;
+      pulse_since_update_q <= pulse_tail_pend_q;
     end
   end
 
@@ -814,6 +870,68 @@ module kfl_gnss_srv
   known_outputs :
   assert property (@(posedge clk_i) disable iff (reset_active)
       !$isunknown({freq_load_o, inc_load_o, slew_load_o, jam_valid_o, mac_req_valid_o, win_en_o}));
+
+  // ticks since each queued event, and since the event of the running routine
+  localparam int unsigned AgeW = $clog2(LoadBound + 2);
+
+  logic [AgeW-1:0] pulse_age_q;
+  logic [AgeW-1:0] pulse_tail_age_q;
+  logic [AgeW-1:0] close_age_q;
+  logic [AgeW-1:0] job_age_q;
+  logic [AgeW-1:0] event_age;
+
+  function automatic logic [AgeW-1:0] age_up(logic [AgeW-1:0] age);
+    return (age == '1) ? age : age + 1'b1;
+  endfunction
+
+  always_comb begin
+    event_age = '0;
+    if (grant_pulse) begin
+      event_age = pulse_age_q;
+    end else if (grant_close && close_pend_q) begin
+      event_age = close_age_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_age_q      <= '0;
+      pulse_tail_age_q <= '0;
+      close_age_q      <= '0;
+      job_age_q        <= '0;
+    end else begin
+      if (pulse_to_head) begin
+        pulse_age_q <= AgeW'(1);
+      end else if (grant_pulse) begin
+        pulse_age_q <= age_up(pulse_tail_age_q);
+      end else begin
+        pulse_age_q <= age_up(pulse_age_q);
+      end
+      pulse_tail_age_q <= pulse_to_tail ? AgeW'(1) : age_up(pulse_tail_age_q);
+      close_age_q      <= close_valid_i ? AgeW'(1) : age_up(close_age_q);
+      job_age_q        <= grant ? age_up(event_age) : age_up(job_age_q);
+    end
+  end
+
+  pulse_granted_in_time :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      pulse_pend_q && pulse_age_q >= AgeW'(GrantBound) |-> grant_pulse);
+
+  close_granted_in_time :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      close_pend_q && close_age_q >= AgeW'(GrantBound) |-> grant_close);
+
+  event_loaded_in_time :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      freq_load_o |-> job_age_q <= AgeW'(LoadBound));
+
+  changes_ahead_capped :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      event_waits |-> change_count_q <= ChangeCountW'(MaxChanges));
+
+  no_load_ahead_of_event :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      grant_close && !close_pend_q |-> !pulse_pend_q);
 `endif
 
 endmodule

@@ -65,8 +65,7 @@
 #define KFL_GNSS_STATUS_I_SAT_MASK        0x00000020u
 #define KFL_GNSS_STATUS_Y_SAT_SHIFT       6u
 #define KFL_GNSS_STATUS_Y_SAT_MASK        0x00000040u
-#define KFL_GNSS_STATUS_SUM_SAT_SHIFT     7u
-#define KFL_GNSS_STATUS_SUM_SAT_MASK      0x00000080u
+/* bit 7 is reserved and reads 0 */
 #define KFL_GNSS_STATUS_P_SAT_SHIFT       8u
 #define KFL_GNSS_STATUS_P_SAT_MASK        0x00000100u
 #define KFL_GNSS_STATUS_D_SAT_SHIFT       9u

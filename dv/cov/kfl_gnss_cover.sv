@@ -263,8 +263,6 @@ module kfl_gnss_cover
   cover property ($rose(srv_stat_i.i_sat));
   cp_gnss_sat_y :
   cover property ($rose(srv_stat_i.y_sat));
-  cp_gnss_sat_sum :
-  cover property ($rose(srv_stat_i.sum_sat));
   cp_gnss_sat_p :
   cover property ($rose(srv_stat_i.p_sat));
   cp_gnss_sat_d :
