@@ -59,6 +59,48 @@ package kfl_gnss_srv_model_pkg;
     return (wide_t'(pl.qerr) * wide_t'(recip) + (One <<< 23)) >>> 24;
   endfunction
 
+  // changes between routines counted while events wait; the count clears only in a tick with no event waiting
+  localparam int MaxChangesAhead = 4;
+
+  // pulses the pulse queue holds, head and tail; a pulse that finds both full is dropped
+  localparam int PulseEntries = 2;
+
+  // bounds in ticks from the event tick, for pulse events at least two ticks apart as the front end sends them
+  localparam longint PulseGrantBound = 77;
+  localparam longint PulseLoadBound = 124;
+
+  // bounds at the servo's port, where a pulse can follow the one before it in the next tick
+  localparam longint PulseGrantPortBound = 78;
+  localparam longint PulseLoadPortBound = 125;
+  localparam longint CloseGrantBound = 56;
+  localparam longint CloseLoadBound = 74;
+  localparam longint LonePulseGrantBound = 10;
+
+  // writes of a or d at the servo's own port can go ahead of a window-ending close
+  localparam longint CloseLoadPortBound = 78;
+
+  typedef enum int {
+    PickNone,
+    PickChange,
+    PickPulse,
+    PickClose,
+    PickLoad
+  } pick_e;
+
+  // what an idle tick does: one change, or a grant. The close port wins unless the head of the pulse queue
+  // arrived before the close, and the queued LOAD runs only when no event waits. pulse_at is the head's
+  // event tick
+  function automatic pick_e pick_next(bit change_due, int changes_ahead, bit pulse_waits, longint pulse_at,
+                                      bit close_waits, longint close_at, bit load_due);
+    bit waits;
+    waits = pulse_waits || close_waits;
+    if (change_due && (!waits || changes_ahead < MaxChangesAhead)) return PickChange;
+    if (close_waits && !(pulse_waits && pulse_at < close_at)) return PickClose;
+    if (pulse_waits) return PickPulse;
+    if (load_due) return PickLoad;
+    return PickNone;
+  endfunction
+
   // what a routine or a mode change leaves at its load tick
   typedef struct {
     string kind;
@@ -91,7 +133,6 @@ package kfl_gnss_srv_model_pkg;
     bit clamp;
     bit i_sat;
     bit y_sat;
-    bit sum_sat;
     bit p_sat;
     bit d_sat;
     bit learned;
@@ -131,7 +172,6 @@ package kfl_gnss_srv_model_pkg;
       clamp = 0;
       i_sat = 0;
       y_sat = 0;
-      sum_sat = 0;
       p_sat = 0;
       d_sat = 0;
       learned = 0;
@@ -383,8 +423,8 @@ package kfl_gnss_srv_model_pkg;
       op = mode == GM_HOLDOVER ? "HOLD" : running ? "LEARN" : "ADVANCE";
 
       if (running) begin
-        sum = sat(sum + i, S64Min, S64Max, sum_sat);
-        if (sum_sat) note.push_back("sum saturated");
+        sum = sum + i;
+        if (sum > S64Max || sum < S64Min) note.push_back("window sum outside 64 bits");
         n++;
         if (n >= (1 << w)) begin
           wide_t a_new;
@@ -504,6 +544,48 @@ package kfl_gnss_srv_model_pkg;
         return 0;
       end
       return 0;
+    endfunction
+
+    // the first change between routines that is due, in priority order, or an empty string
+    function string change_due(kfl_gnss_srv_cfg_t c, bit los, bit write_waits);
+      if (mode != GM_OFF && !c.en) return "off";
+      if (mode == GM_OFF && c.en) return "on";
+      if (write_waits) return "write";
+      if (jump_pending && mode == GM_TRACK) return "jump";
+      if (mode == GM_TRACK && locked && c.hold_en && (los || !c.gnss_ok)) return "holdover";
+      return "";
+    endfunction
+
+    // routine of a pulse granted now
+    function string pulse_op();
+      case (mode)
+        GM_ACQUIRE: return jam_skip ? "MEAS" : "ACQ";
+        GM_TRACK: return jam_skip ? "MEAS" : "TRACK";
+        default: return "MEAS";
+      endcase
+    endfunction
+
+    // routine of a close granted now, with the settings and LOS of the grant tick
+    function string close_op(kfl_gnss_srv_cfg_t c, bit los, bit cut_at_grant);
+      int w;
+      int filled;
+      if (mode == GM_OFF) return "LOAD";
+      if (mode == GM_HOLDOVER) return "HOLD";
+      if (!runs(c, los)) return "ADVANCE";
+      w = int'(c.w_exp);
+      if (w < 2) w = 2;
+      if (w > 16) w = 16;
+      filled = (cut_at_grant ? 0 : n) + 1;
+      return filled >= (1 << w) ? "WINDOW" : "LEARN";
+    endfunction
+
+    // the LOAD routine queued when EN is cleared, with the settings of its grant tick
+    function result_t load(kfl_gnss_srv_cfg_t c);
+      result_t r;
+      if (mode == GM_OFF) y = wide_t'(c.y_bias);
+      r = load_of("LOAD routine", c);
+      r.op = "LOAD";
+      return r;
     endfunction
 
     // software write of a learned value

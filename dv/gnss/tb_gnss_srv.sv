@@ -11,9 +11,10 @@ module tb_gnss_srv;
   localparam longint HighTime = 1176;
   localparam int MaxShown = 6;
   localparam longint Budget = 256;
-  localparam longint WorstLatency = 118;
+  localparam longint GrantLimit = PulseGrantPortBound;
+  localparam longint LoadLimit = PulseLoadPortBound;
+  localparam longint CloseGrantLimit = CloseGrantBound;
   localparam int QuietTicks = 4;
-  localparam longint BoundaryLoadWait = 16;
 
   // clock, first rise late so that a random start state can be read
   logic clk;
@@ -112,6 +113,8 @@ module tb_gnss_srv;
   // run state
   gnss_srv_model model;
   string test_name;
+  string toggle_kind;
+  bit allow_tail;
   longint tick;
   longint budget;
   int count;
@@ -131,21 +134,40 @@ module tb_gnss_srv;
   // events waiting for a routine, in arrival order
   typedef struct {
     bit is_pulse;
+    bit is_load;
     kfl_gnss_pulse_t pl;
     kfl_gnss_close_t cl;
     longint at;
+    longint id;
     bit busy;
+    bit late;
+    bit alone;
+    bit adjacent;
+    bit writes_ahead;
   } event_t;
 
   event_t pending[$];
   bit in_flight;
   event_t flight;
+  string flight_op;
   kfl_gnss_srv_cfg_t flight_cfg;
   bit flight_los;
   bit flight_cut;
   longint flight_grant;
-  result_t boundary_loads[$];
-  longint boundary_at[$];
+  longint flight_load_at;
+  bit load_due;
+  bit load_late;
+  int changes_ahead;
+  kfl_gnss_learn_wr_t a_write;
+  kfl_gnss_learn_wr_t d_write;
+  longint events_in[2];
+  longint routines_done[2];
+  longint lost_by_reset[2];
+  longint dropped;
+  longint granted_ids[$];
+  longint last_pulse_at = -10;
+  longint last_pulse_wait;
+  longint last_close_wait;
   int quiet;
   kfl_gnss_srv_cfg_t last_cfg;
   bit last_los;
@@ -153,15 +175,12 @@ module tb_gnss_srv;
   logic [YW-1:0] last_word;
   bit word_known;
   wide_t early_slew;
-  longint load_grant;
-  longint last_load = -10;
-  longint last_change = -10;
   longint change_at = -10;
+  string change_kind;
   longint last_close = -100;
   kfl_gnss_mode_e change_mode;
   bit change_locked;
   kfl_gnss_srv_evt_t change_evt;
-  kfl_gnss_learn_wr_t held_writes[$];
   longint early_slew_at = -10;
   int evt_want[8];
   int evt_seen[8];
@@ -224,6 +243,7 @@ module tb_gnss_srv;
   function automatic void take_notes();
     while (model.note.size() > 0) begin
       if (tick >= trace_from && tick <= trace_to) $display("trace %0d model: %s", tick, model.note[0]);
+      if (model.note[0] == "window sum outside 64 bits") fail("window sum", "the model's window sum left 64 bits");
       hit(model.note.pop_front());
     end
   endfunction
@@ -274,19 +294,6 @@ module tb_gnss_srv;
     endcase
   endfunction
 
-  // a waiting routine is granted in the load tick of the one ahead, a free one in the tick after its event,
-  // unless changes between routines took idle ticks first (one each, at most four)
-  function automatic void check_grant_tick(event_t e);
-    longint due;
-    string kind;
-    kind = e.is_pulse ? "pulse" : "close";
-    due = e.at + 1 > last_load ? e.at + 1 : last_load;
-    if (tick == due) hit({kind, " granted on time"});
-    else if (last_change >= due - 1 && tick > due && tick <= due + 5) hit({kind, " grant after changes between routines"});
-    else fail("grant tick", $sformatf("%s of tick %0d granted in tick %0d, tick %0d expected (last load %0d)", kind,
-                                      e.at, tick, due, last_load));
-  endfunction
-
   function automatic void check_evt(kfl_gnss_srv_evt_t want, string where);
     if (evt != want) fail("events", $sformatf("events in the load tick %b, %b expected (%s)", evt, want, where));
   endfunction
@@ -309,7 +316,6 @@ module tb_gnss_srv;
     if (stat.clamp != model.clamp) what = {what, $sformatf(" CLAMP %0d/%0d", model.clamp, stat.clamp)};
     if (stat.i_sat != model.i_sat) what = {what, $sformatf(" I_SAT %0d/%0d", model.i_sat, stat.i_sat)};
     if (stat.y_sat != model.y_sat) what = {what, $sformatf(" Y_SAT %0d/%0d", model.y_sat, stat.y_sat)};
-    if (stat.sum_sat != model.sum_sat) what = {what, $sformatf(" SUM_SAT %0d/%0d", model.sum_sat, stat.sum_sat)};
     if (stat.p_sat != model.p_sat) what = {what, $sformatf(" P_SAT %0d/%0d", model.p_sat, stat.p_sat)};
     if (stat.d_sat != model.d_sat) what = {what, $sformatf(" D_SAT %0d/%0d", model.d_sat, stat.d_sat)};
     if (stat.learned != model.learned) what = {what, $sformatf(" LEARNED %0d/%0d", model.learned, stat.learned)};
@@ -332,16 +338,254 @@ module tb_gnss_srv;
     if (freq_load)
       $display("trace %0d model i %0d y %0d a %0d d %0d p %0d n %0d | seen i %0d y %0d a %0d d %0d flags %b", tick,
                model.i, model.y, model.a, model.d, model.p, model.n, w48(stat.integ), w48(stat.y), w48(stat.a),
-               w48(stat.d), {stat.clamp, stat.i_sat, stat.y_sat, stat.sum_sat, stat.p_sat, stat.d_sat});
+               w48(stat.d), {stat.clamp, stat.i_sat, stat.y_sat, stat.p_sat, stat.d_sat});
+  endfunction
+
+  function automatic string flight_kind();
+    return flight.is_load ? "LOAD" : flight.is_pulse ? "pulse" : "close";
+  endfunction
+
+  function automatic string event_text(event_t e);
+    return $sformatf("%s of tick %0d", e.is_pulse ? "pulse" : "close", e.at);
+  endfunction
+
+  // the mac routine of the request on a port, as the model names it
+  function automatic string request_op(int port);
+    string name;
+    name = mac_req[port].op.name();
+    return name.len() > 4 ? name.substr(4, name.len() - 1) : name;
+  endfunction
+
+  function automatic longint grant_limit(event_t e);
+    if (!e.is_pulse) return CloseGrantLimit;
+    return e.adjacent ? PulseGrantPortBound : PulseGrantBound;
+  endfunction
+
+  // a grant starts the routine of the waiting event on that port, or the queued LOAD on the close port
+  function automatic void start_routine(int port);
+    int index;
+    bit is_pulse;
+    string kind;
+    is_pulse = port == MacPortPulse;
+    index = -1;
+    foreach (pending[k]) if (pending[k].is_pulse == is_pulse && index < 0) index = k;
+    if (index < 0 && (is_pulse || !load_due)) begin
+      fail("grant", $sformatf("%s port granted with no event waiting%s", is_pulse ? "pulse" : "close",
+                              is_pulse ? "" : " and no LOAD due"));
+      return;
+    end
+    if (index >= 0) begin
+      flight = pending[index];
+      pending.delete(index);
+      if (granted_ids.size() > 0 && flight.id < granted_ids[$])
+        fail("order", $sformatf("%s granted after a later event", event_text(flight)));
+      granted_ids.push_back(flight.id);
+      if (granted_ids.size() > 8) void'(granted_ids.pop_front());
+      if (load_due) hit($sformatf("due LOAD taken by a %s routine", is_pulse ? "pulse" : "close"));
+    end else begin
+      flight = '{default: 0};
+      flight.is_load = 1'b1;
+      flight.at = tick;
+      hit("LOAD routine after EN cleared");
+      if (model.mode != GM_OFF) hit("LOAD routine granted after EN was set again");
+    end
+    load_due = 1'b0;
+    in_flight = 1'b1;
+    flight_grant = tick;
+    flight_cfg = cfg;
+    flight_los = los;
+    flight_cut = 1'b0;
+    if (flight.is_load) begin
+      flight_op = "LOAD";
+    end else if (is_pulse) begin
+      flight_op = model.pulse_op();
+    end else begin
+      flight_cut = model.take_cut();
+      flight_op = model.close_op(cfg, los, flight_cut);
+    end
+    kind = flight_kind();
+    flight_load_at = tick + longint'(op_latency(flight_op));
+    if (request_op(port) != flight_op)
+      fail("routine", $sformatf("%s granted in tick %0d requests %s, %s expected (mode %s)", kind, tick,
+                                request_op(port), flight_op, model.mode.name()));
+    if (!flight.is_load) begin
+      latency($sformatf("%s event to grant", kind), int'(tick - flight.at));
+      if (is_pulse) last_pulse_wait = tick - flight.at;
+      else last_close_wait = tick - flight.at;
+      if (is_pulse && !flight.adjacent) latency("spaced pulse event to grant", int'(tick - flight.at));
+      if (tick - flight.at > grant_limit(flight))
+        fail("grant bound", $sformatf("%s granted %0d ticks after its event, %0d at most", event_text(flight),
+                                      tick - flight.at, grant_limit(flight)));
+      if (flight.alone) begin
+        latency("lone pulse event to grant", int'(tick - flight.at));
+        if (tick - flight.at > LonePulseGrantBound)
+          fail("grant bound", $sformatf("%s with no event ahead of it granted %0d ticks after its event, %0d at most",
+                                        event_text(flight), tick - flight.at, LonePulseGrantBound));
+      end
+      if (flight.busy) hit({kind, " routine waited"});
+    end
+  endfunction
+
+  // grants of this tick against the pick of the model; a routine may ask the mac again while it runs
+  function automatic void check_grants(pick_e pick);
+    int granted;
+    int want;
+    string what;
+    granted = -1;
+    for (int p = 0; p < NumMacReq; p++) begin
+      if (mac_req_valid[p] && mac_req_ready[p]) begin
+        if (granted >= 0) fail("grant", "both mac ports granted in one tick");
+        granted = p;
+      end
+    end
+    if (in_flight && tick > flight_grant) begin
+      if (granted >= 0 && (granted == MacPortPulse) != (flight.is_pulse && !flight.is_load))
+        fail("grant", $sformatf("port %0d granted while the %s routine granted in tick %0d runs", granted,
+                                flight_kind(), flight_grant));
+      return;
+    end
+    case (pick)
+      PickPulse: want = MacPortPulse;
+      PickClose, PickLoad: want = MacPortClose;
+      default: want = -1;
+    endcase
+    case (pick)
+      PickPulse, PickClose: begin
+        foreach (pending[k])
+          if (pending[k].is_pulse == (pick == PickPulse) && what == "")
+            what = $sformatf("the %s", event_text(pending[k]));
+      end
+      PickLoad: what = "the LOAD queued when EN was cleared";
+      PickChange: what = $sformatf("no routine, because the change '%s' takes the tick", change_kind);
+      default: what = "no routine";
+    endcase
+    if (granted == want) begin
+      if (granted >= 0) start_routine(granted);
+      return;
+    end
+    if (granted < 0) begin
+      foreach (pending[k])
+        if (pending[k].is_pulse == (pick == PickPulse) && pick != PickLoad && !pending[k].late && want >= 0) begin
+          pending[k].late = 1'b1;
+          fail("grant tick", $sformatf("idle tick %0d: %s expected to be granted, no grant seen", tick, what));
+          break;
+        end
+      if (pick == PickLoad && !load_late) begin
+        load_late = 1'b1;
+        fail("grant tick", $sformatf("idle tick %0d: %s expected to be granted, no grant seen", tick, what));
+      end
+      return;
+    end
+    fail(want < 0 ? "grant tick" : "order",
+         $sformatf("tick %0d: %s port granted, %s expected (pending %s)", tick,
+                   granted == MacPortPulse ? "pulse" : "close", what, pending_text()));
+    start_routine(granted);
+  endfunction
+
+  function automatic string pending_text();
+    string text;
+    text = load_due ? "LOAD due" : "";
+    foreach (pending[k]) text = {text, text == "" ? "" : ", ", event_text(pending[k])};
+    return text == "" ? "none" : text;
+  endfunction
+
+  // a change between routines, made in this idle tick
+  function automatic void make_change(string kind);
+    result_t r;
+    kfl_gnss_srv_evt_t ev;
+    ev = '0;
+    if (kind == "write") begin
+      if (a_write.a_load && d_write.d_load) hit("one change applies a and d");
+      if (a_write.a_load) model.learn_write(a_write);
+      if (d_write.d_load) model.learn_write(d_write);
+      a_write = '0;
+      d_write = '0;
+    end else if (model.boundary(cfg, los, r, ev)) begin
+      if (load_due) hit("EN cleared with a LOAD already due");
+      load_due = 1'b1;
+      load_late = 1'b0;
+    end
+    add_events(ev);
+    hit({"change ", kind});
+    change_at = tick;
+    change_kind = kind;
+    change_mode = model.mode;
+    change_locked = model.locked;
+    change_evt = ev;
+    take_notes();
+  endfunction
+
+  // the tick after a change shows its mode, its events and the values it set
+  function automatic void check_change();
+    string what;
+    what = "";
+    if (stat.mode != change_mode || stat.locked != change_locked)
+      what = $sformatf(" mode %s locked %0d, %s %0d expected", stat.mode.name(), stat.locked, change_mode.name(),
+                       change_locked);
+    if (change_kind == "write") begin
+      if (w48(stat.a) != model.a) what = {what, $sformatf(" a %0d/%0d", model.a, w48(stat.a))};
+      if (w48(stat.d) != model.d) what = {what, $sformatf(" d %0d/%0d", model.d, w48(stat.d))};
+      if (int'(stat.win_count) != model.win_count)
+        what = {what, $sformatf(" win_count %0d/%0d", model.win_count, stat.win_count)};
+      if (stat.learned != model.learned) what = {what, $sformatf(" LEARNED %0d/%0d", model.learned, stat.learned)};
+      if (stat.p_sat != model.p_sat) what = {what, $sformatf(" P_SAT %0d/%0d", model.p_sat, stat.p_sat)};
+      if (stat.d_sat != model.d_sat) what = {what, $sformatf(" D_SAT %0d/%0d", model.d_sat, stat.d_sat)};
+    end
+    if (change_kind == "on") begin
+      if (w48(stat.y) != model.y) what = {what, $sformatf(" y %0d/%0d", model.y, w48(stat.y))};
+      if (w48(stat.integ) != model.i) what = {what, $sformatf(" i %0d/%0d", model.i, w48(stat.integ))};
+      if (stat.i_sat || stat.y_sat) what = {what, " I_SAT or Y_SAT still set"};
+    end
+    if (what != "")
+      fail("change", $sformatf("the tick after the change '%s' of tick %0d (expected/seen):%s", change_kind,
+                               change_at, what));
+    check_evt(change_evt, {"the tick after the change ", change_kind});
+  endfunction
+
+  // the load tick of the routine in flight
+  function automatic void finish_routine();
+    result_t r;
+    string kind;
+    int lat;
+    kind = flight_kind();
+    if (flight.is_load) r = model.load(flight_cfg);
+    else if (flight.is_pulse) r = model.pulse(flight_cfg, flight_los, flight.pl);
+    else r = model.close(flight_cfg, flight_los, flight_cut, flight.cl);
+    if (r.op != flight_op)
+      fail("routine", $sformatf("%s routine granted in tick %0d as %s ran as %s in the model", kind, flight_grant,
+                                flight_op, r.op));
+    if (freq_load) begin
+      check_load(r);
+      check_evt(r.evt, {kind, " ", r.op});
+    end
+    take_notes();
+    latency($sformatf("%s grant to load", r.op), int'(tick - flight_grant));
+    if (!flight.is_load) begin
+      longint limit;
+      lat = int'(tick - flight.at);
+      latency($sformatf("%s event to load %s", kind, flight.busy ? "busy" : "free"), lat);
+      if (flight.is_pulse) limit = flight.adjacent ? PulseLoadPortBound : PulseLoadBound;
+      else if (flight.writes_ahead) limit = CloseLoadPortBound;
+      else limit = CloseLoadBound;
+      if (!flight.is_pulse) latency(flight.writes_ahead ? "close event to load behind writes" :
+                                    "close event to load without writes", lat);
+      if (flight.is_pulse && !flight.adjacent) latency("spaced pulse event to load", lat);
+      if (longint'(lat) > limit || longint'(lat) >= Budget)
+        fail("load bound", $sformatf("%s loaded %0d ticks after its event, %0d at most", event_text(flight), lat,
+                                     limit));
+      routines_done[flight.is_pulse]++;
+    end
+    in_flight = 1'b0;
+    check_stat($sformatf("in the load tick of the %s routine", kind));
   endfunction
 
   // monitor, once a tick on the values of the tick that ends
   function automatic void monitor();
-    result_t r;
-    kfl_gnss_srv_evt_t ev;
     bit active;
     bit changed;
     logic [7:0] bits;
+    pick_e pick;
+    string change;
 
     tick++;
     if (tick > budget) $fatal(1, "watchdog: %s ran past its budget of %0d ticks", test_name, budget);
@@ -362,49 +606,20 @@ module tb_gnss_srv;
     end
     if (freq_load && !slew_load) fail("slew load tick", "load tick without slew_load_o");
     if (jam_valid && !freq_load) fail("jam_valid_o", "jam_valid_o outside a load tick");
-    if (freq_load) begin
+
+    // the routine in flight loads at its grant tick plus its latency
+    if (in_flight && tick == flight_load_at) begin
       active = 1'b1;
-      if (boundary_loads.size() > 0 && !in_flight) begin
-        r = boundary_loads.pop_front();
-        void'(boundary_at.pop_front());
-        check_load(r);
-        check_evt(r.evt, "LOAD routine");
-        latency("LOAD routine grant to load", int'(tick - load_grant));
-        if (int'(tick - load_grant) != op_latency("LOAD"))
-          fail("latency", $sformatf("LOAD routine took %0d ticks from grant to load tick, %0d specified",
-                                    tick - load_grant, op_latency("LOAD")));
-        check_stat("after the LOAD routine");
-        last_load = tick;
-      end else if (in_flight) begin
-        if (flight.is_pulse) r = model.pulse(flight_cfg, flight_los, flight.pl);
-        else r = model.close(flight_cfg, flight_los, flight_cut, flight.cl);
-        check_load(r);
-        check_evt(r.evt, {r.kind, " ", r.op});
-        take_notes();
-        begin
-          string kind;
-          int lat;
-          int want;
-          kind = flight.is_pulse ? "pulse" : "close";
-          lat = int'(tick - flight.at);
-          want = op_latency(r.op);
-          latency($sformatf("%s event to load %s", kind, flight.at + 1 == flight_grant ? "free" : "busy"), lat);
-          latency($sformatf("%s grant to load", r.op), int'(tick - flight_grant));
-          if (int'(tick - flight_grant) != want)
-            fail("latency", $sformatf("%s %s routine took %0d ticks from grant to load tick, %0d specified", kind,
-                                      r.op, tick - flight_grant, want));
-          if (longint'(lat) >= Budget || longint'(lat) > WorstLatency)
-            fail("latency", $sformatf("%s routine took %0d ticks from its event to its load tick, %0d at most", kind,
-                                      lat, WorstLatency));
-        end
-        in_flight = 1'b0;
-        check_stat("in the load tick");
-        last_load = tick;
-        while (held_writes.size() > 0) model.learn_write(held_writes.pop_front());
-        take_notes();
-      end else begin
-        fail("load", $sformatf("load tick with no routine and no mode change, y %0d", w48(freq_word)));
-      end
+      if (!freq_load)
+        fail("load tick", $sformatf("%s routine %s granted in tick %0d: no load tick in tick %0d", flight_kind(),
+                                    flight_op, flight_grant, tick));
+      finish_routine();
+    end else if (freq_load) begin
+      active = 1'b1;
+      if (in_flight)
+        fail("load tick", $sformatf("load tick in tick %0d, the %s routine %s granted in tick %0d loads in %0d", tick,
+                                    flight_kind(), flight_op, flight_grant, flight_load_at));
+      else fail("load tick", $sformatf("load tick with no routine running, y %0d", w48(freq_word)));
     end
     last_jam = jam.step;
     if (word_known && !freq_load && freq_word != last_word)
@@ -417,84 +632,56 @@ module tb_gnss_srv;
     for (int k = 0; k < 8; k++) if (bits[7-k]) evt_seen[k]++;
 
     // a change between routines shows in the status and the events of the next tick
-    if (change_at == tick - 1) begin
-      if (stat.mode != change_mode || stat.locked != change_locked)
-        fail("change timing", $sformatf("mode %s locked %0d in the tick after a change, %s %0d expected",
-                                        stat.mode.name(), stat.locked, change_mode.name(), change_locked));
-      check_evt(change_evt, "the tick after a change between routines");
-    end
+    if (change_at == tick - 1) check_change();
 
-    // mode changes between routines
+    // an idle tick makes one change between routines or grants one routine
+    // the count of changes is shared by events that wait one after another, and clears in a tick with none
     changed = 1'b0;
+    pick = PickNone;
     void'(model.watch(cfg, los));
+    if (pending.size() == 0) changes_ahead = 0;
     if (!in_flight) begin
-      ev = '0;
-      if (model.boundary(cfg, los, r, ev)) begin
-        boundary_loads.push_back(r);
-        boundary_at.push_back(tick);
-      end
-      add_events(ev);
-      if (model.note.size() > 0) begin
-        changed = 1'b1;
-        last_change = tick;
-        change_at = tick;
-        change_mode = model.mode;
-        change_locked = model.locked;
-        change_evt = ev;
-      end
-      take_notes();
-      void'(model.watch(cfg, los));
-    end
-    if (boundary_loads.size() > 0 && tick - boundary_at[0] > BoundaryLoadWait) begin
-      fail("load", $sformatf("no load of Y_BIAS %0d ticks after EN was cleared", tick - boundary_at[0]));
-      void'(boundary_loads.pop_front());
-      void'(boundary_at.pop_front());
-    end
-
-    // grants; a routine may ask the mac more than once, and its first grant is its grant tick
-    for (int p = 0; p < NumMacReq; p++) begin
-      if (mac_req_valid[p] && mac_req_ready[p]) begin
-        bit is_pulse;
-        int index;
-        active = 1'b1;
-        is_pulse = p == MacPortPulse;
-        if (in_flight) begin
-          if (flight.is_pulse != is_pulse)
-            fail("grant", $sformatf("%s grant while a %s routine runs", is_pulse ? "pulse" : "close",
-                                    flight.is_pulse ? "pulse" : "close"));
-        end else if (boundary_loads.size() > 0 && !is_pulse && !close_waits()) begin
-          hit("LOAD routine after EN cleared");
-          load_grant = tick;
-        end else if (pending.size() == 0) begin
-          fail("grant", $sformatf("%s grant with no event waiting", is_pulse ? "pulse" : "close"));
-        end else begin
-          index = 0;
-          if (boundary_loads.size() > 0) begin
-            // a routine that starts ahead of the LOAD routine loads Y_BIAS itself, and the LOAD is dropped
-            hit($sformatf("LOAD routine dropped for a %s routine", is_pulse ? "pulse" : "close"));
-            void'(boundary_loads.pop_front());
-            void'(boundary_at.pop_front());
-          end
-          if (pending[0].is_pulse != is_pulse) begin
-            fail("order", $sformatf("%s granted ahead of the %s that arrived first", is_pulse ? "pulse" : "close",
-                                    pending[0].is_pulse ? "pulse" : "close"));
-            foreach (pending[k]) if (pending[k].is_pulse == is_pulse) index = k;
-          end
-          flight = pending[index];
-          pending.delete(index);
-          check_grant_tick(flight);
-          in_flight = 1'b1;
-          flight_grant = tick;
-          flight_cfg = cfg;
-          flight_los = los;
-          flight_cut = is_pulse ? 1'b0 : model.take_cut();
-          if (flight.busy) hit({is_pulse ? "pulse" : "close", " routine waited"});
+      bit pulse_in;
+      bit close_in;
+      longint pulse_at;
+      longint close_at;
+      pulse_in = 1'b0;
+      close_in = 1'b0;
+      pulse_at = 0;
+      close_at = 0;
+      foreach (pending[k]) begin
+        if (pending[k].is_pulse && !pulse_in) begin
+          pulse_in = 1'b1;
+          pulse_at = pending[k].at;
+        end else if (!pending[k].is_pulse) begin
+          close_in = 1'b1;
+          close_at = pending[k].at;
         end
       end
+      change = model.change_due(cfg, los, a_write.a_load || d_write.d_load);
+      pick = pick_next(change != "", changes_ahead, pulse_in, pulse_at, close_in, close_at, load_due);
+      if (pick == PickChange) begin
+        if (pulse_in || close_in) begin
+          changes_ahead++;
+          hit($sformatf("change %0d made while an event waits", changes_ahead));
+          if (pulse_in && close_in && pulse_at < close_at) hit("change while a pulse waits ahead of its close");
+          if (pending.size() == 3) hit("change while two pulses and a close wait");
+          if (change == "write") foreach (pending[k]) if (!pending[k].is_pulse) pending[k].writes_ahead = 1'b1;
+        end
+        make_change(change);
+        changed = 1'b1;
+      end else if (change != "") begin
+        hit("change deferred behind a waiting event");
+        if (pending.size() == 3) hit("change deferred while two pulses and a close wait");
+      end
+      if (pick == PickClose && change inside {"holdover", "jump"})
+        hit("close granted while a holdover entry or phase jump is held back");
+      if (pick == PickPulse && close_in) hit("close steps aside for an older pulse");
+      if (pick == PickPulse && load_due) hit("pulse granted ahead of the due LOAD");
+      void'(model.watch(cfg, los));
     end
+    check_grants(pick);
     if (in_flight && tick > flight_grant && !stat.busy) fail("status", "BUSY clear while a routine runs");
-    if (in_flight && tick - flight_grant >= Budget)
-      fail("latency", $sformatf("routine granted at tick %0d has not loaded", flight_grant));
     if (pending.size() > 0 && tick - pending[0].at >= Budget) begin
       fail("lost event", $sformatf("%s event of tick %0d has waited a whole budget without a grant; dropped",
                                    pending[0].is_pulse ? "pulse" : "close", pending[0].at));
@@ -510,37 +697,61 @@ module tb_gnss_srv;
       model.outlier(cfg);
       take_notes();
     end
+    // a learned-value write is held in the servo at the end of the tick in which it arrives
     if (learn_wr.a_load || learn_wr.d_load) begin
       active = 1'b1;
-      if (in_flight) begin
-        held_writes.push_back(learn_wr);
-        hit("learned value written during a routine");
-      end else begin
-        model.learn_write(learn_wr);
-        take_notes();
+      if (in_flight) hit("learned value written during a routine");
+      if (learn_wr.a_load) begin
+        if (a_write.a_load) hit("waiting write of a replaced");
+        a_write = learn_wr;
+        a_write.d_load = 1'b0;
+      end
+      if (learn_wr.d_load) begin
+        if (d_write.d_load) hit("waiting write of d replaced");
+        d_write = learn_wr;
+        d_write.a_load = 1'b0;
       end
     end
+
     if (close_valid) begin
       event_t e;
       active = 1'b1;
-      e.is_pulse = 1'b0;
+      e = '{default: 0};
       e.cl = close_ev;
-      e.pl = '0;
       e.at = tick;
+      e.id = events_in[0] + events_in[1];
       e.busy = in_flight || pending.size() > 0;
-      foreach (pending[k]) if (!pending[k].is_pulse) fail("queue", "second close while one waits");
+      foreach (pending[k])
+        if (!pending[k].is_pulse) fail("queue", $sformatf("close in tick %0d while the close of tick %0d waits", tick,
+                                                          pending[k].at));
       pending.push_back(e);
+      events_in[0]++;
     end
     if (pulse_valid) begin
       event_t e;
+      int waiting;
       active = 1'b1;
+      waiting = 0;
+      e = '{default: 0};
       e.is_pulse = 1'b1;
       e.pl = pulse;
-      e.cl = '0;
       e.at = tick;
+      e.id = events_in[0] + events_in[1];
       e.busy = in_flight || pending.size() > 0;
-      foreach (pending[k]) if (pending[k].is_pulse) fail("queue", "second pulse while one waits");
-      pending.push_back(e);
+      e.alone = pending.size() == 0 && (!in_flight || flight.is_load);
+      e.adjacent = tick - last_pulse_at < 2;
+      if (e.adjacent) hit("pulse events in neighbouring ticks");
+      last_pulse_at = tick;
+      foreach (pending[k]) if (pending[k].is_pulse) waiting++;
+      if (waiting == 1) hit("pulse waits second in the pulse queue");
+      if (waiting >= PulseEntries) begin
+        hit("pulse dropped with both entries full");
+        fail("lost event", $sformatf("pulse of tick %0d found both pulse entries full and was dropped", tick));
+        dropped++;
+      end else begin
+        pending.push_back(e);
+      end
+      events_in[1]++;
       model.pulse_arrived();
       if (close_valid) hit("pulse and close in one tick");
       else if (e.busy) hit("pulse while the unit is busy");
@@ -552,7 +763,7 @@ module tb_gnss_srv;
     if (cfg != last_cfg || los != last_los || changed) active = 1'b1;
     last_cfg = cfg;
     last_los = los;
-    if (active || in_flight || pending.size() > 0 || boundary_loads.size() > 0) quiet = 0;
+    if (active || !quiet_now()) quiet = 0;
     else quiet++;
     if (quiet == QuietTicks) begin
       check_stat("quiet");
@@ -585,7 +796,8 @@ module tb_gnss_srv;
   endtask
 
   function automatic bit quiet_now();
-    return !in_flight && pending.size() == 0 && boundary_loads.size() == 0 && !pulse_valid && !close_valid;
+    return !in_flight && pending.size() == 0 && !load_due && !a_write.a_load && !d_write.d_load && !pulse_valid &&
+        !close_valid;
   endfunction
 
   task automatic settle(int extra = QuietTicks + 1);
@@ -635,11 +847,8 @@ module tb_gnss_srv;
     return sat(te, -lim, lim - 1, unused);
   endfunction
 
-  // pulse and close strobes, one tick; a close never meets its own slot's pulse still waiting, because
-  // half a second lies between a pulse and the close of its slot, and closes are more than 80 ticks apart
-  task automatic strobe(bit do_pulse, kfl_gnss_pulse_t pl, bit do_close);
-    while ((do_pulse && pulse_waits()) || (do_close && (close_waits() || pulse_waits() || tick - last_close <= 80)))
-      @(negedge clk);
+  // pulse and close strobes for the next tick, with the slot bookkeeping of the pulse front end
+  function automatic void drive(bit do_pulse, kfl_gnss_pulse_t pl, bit do_close);
     if (do_close) begin
       last_close = tick + 1;
       close_valid = 1'b1;
@@ -665,6 +874,14 @@ module tb_gnss_srv;
       empty_run = 0;
       los = 1'b0;
     end
+  endfunction
+
+  // pulse and close strobes, one tick; here a close never meets its own slot's pulse still waiting, as when
+  // half a second lies between a pulse and the close of its slot, and closes are more than 80 ticks apart
+  task automatic strobe(bit do_pulse, kfl_gnss_pulse_t pl, bit do_close);
+    while ((do_pulse && pulse_waits()) || (do_close && (close_waits() || pulse_waits() || tick - last_close <= 80)))
+      @(negedge clk);
+    drive(do_pulse, pl, do_close);
     @(negedge clk);
     pulse_valid = 1'b0;
     close_valid = 1'b0;
@@ -795,10 +1012,15 @@ module tb_gnss_srv;
   endtask
 
   function automatic void clear_bench();
+    foreach (pending[k]) lost_by_reset[pending[k].is_pulse]++;
+    if (in_flight && !flight.is_load) lost_by_reset[flight.is_pulse]++;
     pending.delete();
-    boundary_loads.delete();
-    boundary_at.delete();
     in_flight = 1'b0;
+    load_due = 1'b0;
+    load_late = 1'b0;
+    changes_ahead = 0;
+    a_write = '0;
+    d_write = '0;
     quiet = 0;
     pulse_valid = 1'b0;
     close_valid = 1'b0;
@@ -809,11 +1031,9 @@ module tb_gnss_srv;
     prev_filled = 1'b0;
     empty_run = 0;
     early_slew_at = -10;
+    last_pulse_at = -10;
     word_known = 1'b0;
-    last_load = -10;
-    last_change = -10;
     change_at = -10;
-    held_writes.delete();
     for (int k = 0; k < 8; k++) begin
       evt_want[k] = 0;
       evt_seen[k] = 0;
@@ -1021,6 +1241,7 @@ module tb_gnss_srv;
   task automatic test_random(int n, bit with_reset = 0);
     random_setup();
     for (int k = 0; k < n; k++) random_action(with_reset);
+    if (randinit || randinit_mac) forced_cases();
     need("pulse load", n / 4);
     need("close load", n / 4);
     need("lock");
@@ -1675,6 +1896,543 @@ module tb_gnss_srv;
     end
   endtask
 
+  // timed sequences: strobes for one tick at a time
+  task automatic step_tick();
+    @(negedge clk);
+    pulse_valid = 1'b0;
+    close_valid = 1'b0;
+  endtask
+
+  function automatic kfl_gnss_pulse_t near_pulse();
+    return make_pulse(te_for(rnd(-600, 600), 1'b0, '0), 1'b0, '0);
+  endfunction
+
+  function automatic void drive_write();
+    learn_wr.a_load = coin();
+    learn_wr.d_load = !learn_wr.a_load;
+    learn_wr.value = YW'(coin() ? rnd(-100000, 100000) : sxw(wide_t'({$urandom(), $urandom()}), YW));
+  endfunction
+
+  // waits until a close in the next tick keeps closes more than 80 ticks apart
+  task automatic close_room();
+    while (tick + 1 - last_close <= 80) @(negedge clk);
+  endtask
+
+  function automatic void expect_step_aside(int asides, string what);
+    if (seen("close steps aside for an older pulse") != asides + 1)
+      fail("test sequence", $sformatf("%s: the close did not step aside once for the older pulse", what));
+    else hit({"older pulse ahead of its close, ", what});
+  endfunction
+
+  // a pulse in the tick before its own slot's close, and a change between routines in the close's tick:
+  // 0 a learned-value write, 1 EN flipped, 2 GNSS_OK cleared (holdover entry)
+  task automatic older_pulse_change(int how);
+    int asides;
+    string what;
+    settle();
+    close_room();
+    asides = seen("close steps aside for an older pulse");
+    drive(1'b1, near_pulse(), 1'b0);
+    if (how == 0) begin
+      learn_wr.a_load = coin();
+      learn_wr.d_load = !learn_wr.a_load;
+      learn_wr.value = YW'(rnd(-100000, 100000));
+    end
+    step_tick();
+    learn_wr = '0;
+    drive(1'b0, '0, 1'b1);
+    case (how)
+      0: what = "a learned-value write takes the idle tick";
+      1: begin
+        cfg.en = !cfg.en;
+        what = cfg.en ? "EN set takes the idle tick" : "EN cleared takes the idle tick";
+      end
+      default: begin
+        cfg.gnss_ok = 1'b0;
+        what = "holdover entry takes the idle tick";
+      end
+    endcase
+    step_tick();
+    settle();
+    expect_step_aside(asides, what);
+  endtask
+
+  // EN cleared on a quiet unit starts the LOAD routine; a pulse and its slot's close arrive while it runs
+  task automatic older_pulse_load(int delay, bit en_back);
+    int asides;
+    int loads;
+    settle();
+    close_room();
+    ticks(8);
+    asides = seen("close steps aside for an older pulse");
+    loads = seen("LOAD routine after EN cleared");
+    cfg.en = 1'b0;
+    step_tick();
+    ticks(delay);
+    drive(1'b1, near_pulse(), 1'b0);
+    step_tick();
+    drive(1'b0, '0, 1'b1);
+    if (en_back) cfg.en = 1'b1;
+    step_tick();
+    settle();
+    if (seen("LOAD routine after EN cleared") != loads + 1)
+      fail("test sequence", "EN cleared on a quiet unit started no LOAD routine");
+    expect_step_aside(asides, en_back ? "LOAD running, then EN set" : "LOAD running");
+  endtask
+
+  // a pulse waits behind a close routine while EN flips in every tick, faster than register writes can, so
+  // that a fifth change is due and the cap of changes grants the pulse
+  task automatic capped_changes();
+    int deferred;
+    settle();
+    close_room();
+    if (!cfg.en) enable(1'b1);
+    deferred = seen("change deferred behind a waiting event");
+    drive(1'b0, '0, 1'b1);
+    step_tick();
+    ticks(1);
+    drive(1'b1, near_pulse(), 1'b0);
+    for (int k = 0; k < 24; k++) begin
+      step_tick();
+      cfg.en = !cfg.en;
+    end
+    cfg.en = 1'b1;
+    settle();
+    if (seen("change deferred behind a waiting event") == deferred)
+      fail("test sequence", "EN flipped in every tick deferred no change behind the waiting pulse");
+  endtask
+
+  // the grants of the last three events are those of the three events from first_id on, in event order
+  function automatic void expect_three(longint first_id, string what);
+    int size;
+    size = granted_ids.size();
+    if (size < 3 || granted_ids[size-3] != first_id || granted_ids[size-2] != first_id + 1 ||
+        granted_ids[size-1] != first_id + 2)
+      fail("order", $sformatf("%s: events %0d to %0d were not granted in that order", what, first_id, first_id + 2));
+  endfunction
+
+  // a pulse held back by a LOAD (0) or by changes (1) while its slot's close and the next slot's pulse arrive:
+  // the second pulse waits behind it in the pulse queue, and the routines run pulse N, close N, pulse N + 1
+  task automatic held_pulse(int how);
+    longint first_id;
+    longint lost;
+    int asides;
+    string what;
+    settle();
+    close_room();
+    ticks(8);
+    if (!cfg.en) enable(1'b1);
+    lost = dropped;
+    asides = seen("close steps aside for an older pulse");
+    if (how == 0) begin
+      cfg.en = 1'b0;
+      step_tick();
+      ticks(1);
+    end
+    first_id = events_in[0] + events_in[1];
+    drive(1'b1, near_pulse(), 1'b0);
+    if (how == 1) drive_write();
+    step_tick();
+    learn_wr = '0;
+    drive(1'b0, '0, 1'b1);
+    if (how == 1) cfg.en = 1'b0;
+    step_tick();
+    if (how == 1) cfg.en = 1'b1;
+    drive(1'b1, near_pulse(), 1'b0);
+    step_tick();
+    if (how == 1) cfg.en = 1'b0;
+    settle();
+    what = how == 0 ? "pulse held back by a LOAD" : "pulse held back by changes";
+    if (dropped != lost) fail("lost event", {what, ": a pulse was dropped"});
+    expect_three(first_id, what);
+    if (seen("close steps aside for an older pulse") != asides + 1)
+      fail("test sequence", {what, ": the close did not step aside once for the older pulse"});
+    hit({what, ", pulse N, close N, pulse N + 1"});
+  endtask
+
+  task automatic test_pulse_tail(int n);
+    cfg_defaults();
+    cfg.freq_cnt = 8'd1;
+    enable(1'b1);
+    for (int k = 0; k < n; k++) held_pulse(k % 2);
+    need("pulse held back by a LOAD, pulse N, close N, pulse N + 1", n / 2);
+    need("pulse held back by changes, pulse N, close N, pulse N + 1", n / 2);
+    need("pulse waits second in the pulse queue", n);
+  endtask
+
+  // drive from the negedge ahead of tick when, so that the values are seen in that tick
+  task automatic until_tick(longint when);
+    while (tick < when - 1) @(negedge clk);
+  endtask
+
+  function automatic void drive_commit(bit is_d);
+    learn_wr.a_load = !is_d;
+    learn_wr.d_load = is_d;
+    learn_wr.value = YW'(rnd(-100000, 100000));
+  endfunction
+
+  // P(N) in TRACK is granted in tick G, with the window-ending close C(N) in G and P(N+1) in G + 1, so that
+  // P(N+1) waits for both routines and four changes. Pace 0 keeps to the register rate and ends in ACQUIRE,
+  // so that P(N+1) runs as ACQ. Pace 1 flips EN in every tick, and pace 2 commits learned values ahead of the
+  // WINDOW routine, which only the servo's own ports allow. With adjacent set P(N+1) comes in G, a tick after
+  // P(N), which the front end never sends
+  task automatic worst_case(int pace, bit adjacent = 0);
+    longint grant;
+    longint aim;
+    cfg.en = 1'b1;
+    cfg.learn_en = 1'b1;
+    to_lock();
+    for (int k = 0; k < 64 && !(model.runs(cfg, los) && model.n == (1 << int'(cfg.w_exp)) - 1); k++)
+      slot_with(rnd(-300, 300));
+    if (!(model.runs(cfg, los) && model.n == (1 << int'(cfg.w_exp)) - 1))
+      fail("test sequence", "no learning window one close from its end after 64 slots");
+    settle();
+    close_room();
+    grant = tick + 2;
+    drive(1'b1, near_pulse(), 1'b0);
+    step_tick();
+    drive(adjacent, near_pulse(), 1'b1);
+    step_tick();
+    if (!adjacent) begin
+      drive(1'b1, near_pulse(), 1'b0);
+      step_tick();
+    end
+
+    case (pace)
+      0: begin
+        until_tick(grant + 41);
+        cfg.en = 1'b0;
+        cfg.learn_en = 1'b0;
+        until_tick(grant + 73);
+        drive_commit(1'b0);
+        step_tick();
+        learn_wr = '0;
+        until_tick(grant + 75);
+        drive_commit(1'b1);
+        step_tick();
+        learn_wr = '0;
+        until_tick(grant + 77);
+        cfg.en = 1'b1;
+      end
+      1: begin
+        until_tick(grant + 41);
+        cfg.en = 1'b0;
+        cfg.learn_en = 1'b0;
+        until_tick(grant + 74);
+        for (int k = 0; k < 5; k++) begin
+          cfg.en = k % 2 == 1;
+          @(negedge clk);
+        end
+        cfg.en = 1'b1;
+      end
+      default: begin
+        until_tick(grant + 38);
+        for (int k = 0; k < 4; k++) begin
+          drive_commit(k % 2 == 1);
+          @(negedge clk);
+        end
+        learn_wr = '0;
+        until_tick(grant + 50);
+        cfg.en = 1'b0;
+        until_tick(grant + 60);
+        drive_commit(1'b0);
+        step_tick();
+        learn_wr = '0;
+      end
+    endcase
+    settle();
+    aim = adjacent ? PulseGrantPortBound : PulseGrantBound;
+    if (last_pulse_wait != aim)
+      fail("test sequence", $sformatf("the second pulse waited %0d ticks, the sequence aims at %0d", last_pulse_wait,
+                                      aim));
+    case (pace)
+      0: hit(adjacent ? "worst case with pulses in neighbouring ticks" : "worst case at the register rate");
+      1: hit("worst case with EN flipped in every tick");
+      default: hit("worst case with commits ahead of the window close");
+    endcase
+    cfg.en = 1'b1;
+    cfg.learn_en = 1'b1;
+  endtask
+
+  // EN cleared on a quiet unit queues a LOAD, granted in the event tick of P(N); C(N) follows in the next
+  // tick. EN set and three commits at the servo's port make four changes, so P(N) runs as ACQ 10 ticks after
+  // its event and C(N) is granted 56 ticks after its own
+  task automatic worst_close();
+    longint start;
+    settle();
+    if (model.mode == GM_OFF) enable(1'b1);
+    close_room();
+    ticks(8);
+    cfg.en = 1'b0;
+    step_tick();
+    start = tick;
+    drive(1'b1, near_pulse(), 1'b0);
+    step_tick();
+    drive(1'b0, '0, 1'b1);
+    cfg.en = 1'b1;
+    step_tick();
+    until_tick(start + 7);
+    for (int k = 0; k < 3; k++) begin
+      drive_commit(k % 2 == 1);
+      @(negedge clk);
+    end
+    learn_wr = '0;
+    settle();
+    if (last_pulse_wait != LonePulseGrantBound || last_close_wait != CloseGrantLimit)
+      fail("test sequence", $sformatf("the pulse waited %0d and the close %0d ticks, the sequence aims at %0d and %0d",
+                                      last_pulse_wait, last_close_wait, LonePulseGrantBound, CloseGrantLimit));
+    hit("worst case of a close");
+  endtask
+
+  task automatic test_worst(int n);
+    cfg_defaults();
+    cfg.freq_cnt = 8'd1;
+    cfg.lock_thr = 24'd5000;
+    cfg.w_exp = 5'd2;
+    enable(1'b1);
+    for (int k = 0; k < n; k++) begin
+      case (k % 5)
+        3: worst_close();
+        4: worst_case(0, 1'b1);
+        default: worst_case(k % 5);
+      endcase
+    end
+    need("worst case at the register rate", n / 5);
+    need("worst case with EN flipped in every tick", n / 5);
+    need("worst case with commits ahead of the window close", n / 5);
+    need("worst case of a close", n / 5);
+    need("worst case with pulses in neighbouring ticks", n / 5);
+    need("change deferred behind a waiting event", 2 * (n / 5));
+    reached("spaced pulse event to grant", PulseGrantBound);
+    reached("spaced pulse event to load", PulseLoadBound);
+    reached("pulse event to grant", PulseGrantPortBound);
+    reached("pulse event to load busy", PulseLoadPortBound);
+    reached("close event to grant", CloseGrantLimit);
+    reached("close event to load busy", CloseLoadPortBound);
+    reached("close event to load behind writes", CloseLoadPortBound);
+    reached("close event to load without writes", CloseLoadBound);
+    reached("lone pulse event to grant", LonePulseGrantBound);
+  endtask
+
+  function automatic void reached(string kind, longint bound);
+    if (!lat_max.exists(kind) || longint'(lat_max[kind]) != bound)
+      fail("test sequence", $sformatf("the longest %s is %0d ticks, not the bound of %0d", kind,
+                                      lat_max.exists(kind) ? lat_max[kind] : -1, bound));
+  endfunction
+
+  task automatic test_pulse_older(int n);
+    cfg_defaults();
+    cfg.freq_cnt = 8'd1;
+    cfg.hold_en = 1'b1;
+    cfg.reacq_cnt = 8'd2;
+    enable(1'b1);
+    for (int k = 0; k < n; k++) begin
+      case (k % 8)
+        0: older_pulse_change(0);
+        1: begin
+          if (cfg.en) enable(1'b0);
+          older_pulse_change(1);
+        end
+        2: begin
+          if (!cfg.en) enable(1'b1);
+          older_pulse_change(1);
+        end
+        3: begin
+          if (!cfg.en) enable(1'b1);
+          to_lock();
+          older_pulse_change(2);
+          expect_mode(GM_HOLDOVER, "GNSS_OK cleared while locked");
+          cfg.gnss_ok = 1'b1;
+          repeat (2) slot_with(rnd(-300, 300));
+          expect_mode(GM_TRACK, "REACQ_CNT pulses");
+        end
+        4, 5: begin
+          if (!cfg.en) enable(1'b1);
+          older_pulse_load($urandom_range(4, 0), k % 8 == 5);
+        end
+        6: capped_changes();
+        default: begin
+          // same sequences with the unit in OFF and no change due: the pulse is granted in the close's tick
+          slot_with(rnd(-300, 300));
+        end
+      endcase
+    end
+    need("older pulse ahead of its close, a learned-value write takes the idle tick", n / 8);
+    need("older pulse ahead of its close, EN set takes the idle tick", n / 8);
+    need("older pulse ahead of its close, EN cleared takes the idle tick", n / 8);
+    need("older pulse ahead of its close, holdover entry takes the idle tick", n / 8);
+    need("older pulse ahead of its close, LOAD running", n / 8);
+    need("older pulse ahead of its close, LOAD running, then EN set", n / 8);
+    need("change 4 made while an event waits", n / 8);
+  endtask
+
+  // register-rate changes: one access every two ticks or more, each a CTRL bit or a learned-value commit
+  bit toggling;
+  bit toggler_running;
+
+  task automatic toggler(string kind);
+    string now;
+    toggler_running = 1'b1;
+    while (toggling) begin
+      @(negedge clk);
+      learn_wr = '0;
+      @(negedge clk);
+      if ($urandom_range(3, 0) == 0) ticks($urandom_range(8, 1));
+      now = kind;
+      if (kind == "mixed") begin
+        case ($urandom_range(4, 0))
+          0: now = "en";
+          1: now = "hold_en";
+          2: now = "gnss_ok";
+          default: now = "write";
+        endcase
+      end
+      case (now)
+        "en": cfg.en = !cfg.en;
+        "hold_en": cfg.hold_en = !cfg.hold_en;
+        "gnss_ok": cfg.gnss_ok = !cfg.gnss_ok;
+        default: if (!learning_now()) drive_write();
+      endcase
+      hit({"register access ", now});
+    end
+    @(negedge clk);
+    learn_wr = '0;
+    toggler_running = 1'b0;
+  endtask
+
+  // one slot of events placed around its close
+  task automatic fast_slot(bit with_outliers);
+    int gap;
+    case ($urandom_range(9, 0))
+      0, 1: begin
+        ticks($urandom_range(150, 0));
+        strobe(1'b1, near_pulse(), 1'b0);
+        ticks($urandom_range(150, 20));
+        send_close();
+      end
+      2, 3: begin
+        // the pulse in the tick before its own slot's close
+        close_room();
+        while (pulse_waits()) @(negedge clk);
+        drive(1'b1, near_pulse(), 1'b0);
+        step_tick();
+        drive(1'b0, '0, 1'b1);
+        step_tick();
+        hit("pulse one tick before its own close");
+      end
+      4, 5: begin
+        // pulses of neighbouring slots a few ticks apart, with the close between them
+        close_room();
+        while (pulse_waits()) @(negedge clk);
+        drive(1'b1, near_pulse(), 1'b0);
+        step_tick();
+        ticks($urandom_range(3, 0));
+        drive(1'b0, '0, 1'b1);
+        step_tick();
+        gap = $urandom_range(8, 0);
+        ticks(gap);
+        if (pulse_waits() && !(allow_tail && coin())) begin
+          hit("neighbouring pulse held back, the first still waits");
+          while (pulse_waits()) @(negedge clk);
+        end
+        drive(1'b1, near_pulse(), 1'b0);
+        step_tick();
+        hit("neighbouring slots' pulses with the close between");
+        ticks($urandom_range(120, 0));
+        send_close();
+      end
+      6: begin
+        close_room();
+        while (pulse_waits() || close_waits()) @(negedge clk);
+        drive(1'b1, near_pulse(), 1'b1);
+        step_tick();
+        ticks($urandom_range(120, 0));
+        send_close();
+      end
+      7: begin
+        ticks($urandom_range(100, 0));
+        send_close();
+      end
+      default: begin
+        strobe(1'b1, near_pulse(), 1'b0);
+        ticks($urandom_range(40, 2));
+        send_close();
+      end
+    endcase
+    if (with_outliers && model.mode == GM_TRACK && $urandom_range(5, 0) == 0) begin
+      ticks($urandom_range(40, 0));
+      if (!in_flight || !flight.is_pulse) begin
+        outlier = 1'b1;
+        @(negedge clk);
+        outlier = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic test_toggle(int n, string kind);
+    cfg_defaults();
+    cfg.freq_cnt = 8'd1;
+    cfg.lock_cnt = 8'd2;
+    cfg.reacq_cnt = 8'd2;
+    cfg.outlier_cnt = 8'd2;
+    cfg.hold_en = 1'b1;
+    cfg.learn_en = kind inside {"hold_en", "gnss_ok"};
+    cfg.w_exp = 5'd2;
+    los_slots = 1;
+    enable(1'b1);
+    if (kind != "en") to_lock();
+    toggling = 1'b1;
+    fork
+      toggler(kind);
+    join_none
+    for (int k = 0; k < n; k++) fast_slot(kind == "mixed");
+    toggling = 1'b0;
+    while (toggler_running) @(negedge clk);
+    cfg.gnss_ok = 1'b1;
+    settle();
+    need("pulse one tick before its own close", n / 8);
+    need("neighbouring slots' pulses with the close between", n / 8);
+    case (kind)
+      "en": begin
+        need("change off", n / 4);
+        need("change on", n / 4);
+        need("LOAD routine after EN cleared", n / 8);
+        need("due LOAD taken by a pulse routine", 4);
+      end
+      "write": begin
+        need("change write", n);
+        need("one change applies a and d", n / 20);
+      end
+      "mixed": begin
+        need("change write", n / 4);
+        need("one change applies a and d", n / 20);
+        need("change off", n / 4);
+        need("change 4 made while an event waits", n / 200);
+      end
+      default: need("change holdover", n / 20);
+    endcase
+    if (kind inside {"en", "write", "mixed"}) need("change 1 made while an event waits", n / 20);
+    if (allow_tail) need("pulse waits second in the pulse queue");
+    // at the register rate the count never holds a holdover entry or a phase jump back past a close
+    if (seen("close granted while a holdover entry or phase jump is held back") > 0)
+      fail("change order", "a holdover entry or phase jump was held back past a close routine");
+  endtask
+
+  // a random initial state gives the random sequence no guarantee of its cases, so these are forced
+  task automatic forced_cases();
+    cfg.en = 1'b0;
+    settle();
+    cfg_defaults();
+    cfg.freq_cnt = 8'd2;
+    enable(1'b1);
+    slot_with(0);
+    slot_with(5000);
+    slot_with(5100);
+    slot_with(5200);
+    expect_mode(GM_TRACK, "frequency settled after a step");
+    to_lock();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "basic": test_basic();
@@ -1698,6 +2456,10 @@ module tb_gnss_srv;
       "latency": test_latency(count);
       "random": test_random(count);
       "random_reset": test_random(count, 1'b1);
+      "pulse_older": test_pulse_older(count);
+      "pulse_tail": test_pulse_tail(count);
+      "worst": test_worst(count);
+      "toggle": test_toggle(count, toggle_kind);
       default: fail("setup", $sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -1724,6 +2486,8 @@ module tb_gnss_srv;
     slot = 32'd100;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("COUNT=%d", count)) count = 400;
+    if (!$value$plusargs("KIND=%s", toggle_kind)) toggle_kind = "en";
+    allow_tail = $test$plusargs("TAIL");
     if (!$value$plusargs("BUDGET=%d", budget)) budget = 64'(count) * 2000 + 400000;
     if (!$value$plusargs("MAX_ERRORS=%d", max_errors)) max_errors = 200;
     if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = -1;
@@ -1731,6 +2495,11 @@ module tb_gnss_srv;
     randinit = $test$plusargs("RANDINIT");
     randinit_mac = $test$plusargs("RANDINIT_MAC");
     model = new();
+    if (longint'(GrantBound) != PulseGrantPortBound || longint'(LoadBound) != PulseLoadPortBound ||
+        MaxChanges != MaxChangesAhead)
+      fail("package bounds", $sformatf("GrantBound %0d, LoadBound %0d and MaxChanges %0d, %0d, %0d and %0d expected",
+                                       GrantBound, LoadBound, MaxChanges, PulseGrantPortBound, PulseLoadPortBound,
+                                       MaxChangesAhead));
     cfg_defaults();
     last_cfg = cfg;
     last_los = 1'b0;
@@ -1742,12 +2511,18 @@ module tb_gnss_srv;
     run_test();
     settle();
     ticks(4);
+    if (events_in[0] != routines_done[0] + lost_by_reset[0])
+      fail("routine count", $sformatf("%0d close events, %0d close routines ran and %0d were lost to a reset",
+                                      events_in[0], routines_done[0], lost_by_reset[0]));
+    if (events_in[1] != routines_done[1] + lost_by_reset[1] + dropped)
+      fail("routine count", $sformatf("%0d pulse events, %0d pulse routines ran, %0d lost to a reset, %0d dropped",
+                                      events_in[1], routines_done[1], lost_by_reset[1], dropped));
 
     summary();
     foreach (lat_min[kind])
       $display("METRIC gnss_srv_latency_%s min=%0d max=%0d%s", metric_name(kind), lat_min[kind], lat_max[kind],
-               $sformatf(" bound=%0d budget=%0d", WorstLatency, Budget));
-    $display("METRIC gnss_srv_ticks=%0d errors=%0d", tick, errors);
+               $sformatf(" grant_bound=%0d load_bound=%0d budget=%0d", GrantLimit, LoadLimit, Budget));
+    $display("METRIC gnss_srv_ticks=%0d errors=%0d pulses_dropped=%0d", tick, errors, dropped);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
