@@ -287,7 +287,7 @@ package kfl_gnss_edge_pkg;
     bit learned;
     // the testbench reads these flags through the handle
     // verilator lint_off UNUSEDSIGNAL
-    bit sum_sat;
+    bit sum_overflow;
     bit p_sat;
     bit d_sat;
     bit window_end;
@@ -307,7 +307,7 @@ package kfl_gnss_edge_pkg;
       have_window = 1'b0;
       win_count = 0;
       learned = 1'b0;
-      sum_sat = 1'b0;
+      sum_overflow = 1'b0;
       p_sat = 1'b0;
       d_sat = 1'b0;
     endfunction
@@ -341,9 +341,10 @@ package kfl_gnss_edge_pkg;
         add_d();
         return;
       end
+      // the window sum is a plain add, which cannot leave 64 bits with W <= 16
       next_sum = 128'(sum) + 128'(integ);
-      sum_sat = is_sat64(next_sum);
-      sum = sat64(next_sum);
+      if (is_sat64(next_sum)) sum_overflow = 1'b1;
+      sum = p_word_t'(next_sum);
       count++;
       if (count < (1 << w)) begin
         add_d();

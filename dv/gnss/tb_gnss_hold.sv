@@ -9,6 +9,7 @@ module tb_gnss_hold;
   localparam longint LatencyUnits = 384;
   localparam longint RoutineTicks = 300;
   localparam y_word_t YFull = 48'sh7FFF_FFFF_FFFF;
+  localparam int unsigned StatReserved = 7;
 
   typedef enum int {
     RtPulse,
@@ -81,6 +82,7 @@ module tb_gnss_hold;
 
   // test state
   string test_name;
+  string metric_name;
   longint cycle_budget;
   int error_count;
   int report_count;
@@ -524,12 +526,19 @@ module tb_gnss_hold;
       fail($sformatf("close of slot %0d: LEARNED %0b, model %0b", request.slot, rec.status[StatLearned],
                      learn.learned));
     end
-    if (mode_used != GM_OFF && (rec.status[StatPSat] !== learn.p_sat || rec.status[StatDSat] !== learn.d_sat ||
-                                rec.status[StatSumSat] !== learn.sum_sat)) begin
+    if (mode_used != GM_OFF && (rec.status[StatPSat] !== learn.p_sat || rec.status[StatDSat] !== learn.d_sat)) begin
       learn_errors++;
-      fail($sformatf("close of slot %0d: P_SAT D_SAT SUM_SAT %0b%0b%0b, model %0b%0b%0b", request.slot,
-                     rec.status[StatPSat], rec.status[StatDSat], rec.status[StatSumSat], learn.p_sat, learn.d_sat,
-                     learn.sum_sat));
+      fail($sformatf("close of slot %0d: P_SAT D_SAT %0b%0b, model %0b%0b", request.slot, rec.status[StatPSat],
+                     rec.status[StatDSat], learn.p_sat, learn.d_sat));
+    end
+    if (rec.status[StatReserved] !== 1'b0) begin
+      fail($sformatf("close of slot %0d: reserved STATUS bit %0d reads %b", request.slot, StatReserved,
+                     rec.status[StatReserved]));
+    end
+    if (learn.sum_overflow) begin
+      learn_errors++;
+      fail($sformatf("close of slot %0d: the model's window sum left 64 bits", request.slot));
+      learn.sum_overflow = 1'b0;
     end
     if (rec.status[StatLos] !== los_now) begin
       fail($sformatf("close of slot %0d: LOS %0b, expected %0b after %0d empty slots", request.slot,
@@ -765,7 +774,7 @@ module tb_gnss_hold;
   endtask
 
   // holdover learning acceptance
-  task automatic test_hold_learn(int windows, int hold_slots);
+  task automatic test_hold_learn(int windows, int hold_slots, bit osc);
     real aging;
     real te_entry;
     real te_end;
@@ -779,7 +788,7 @@ module tb_gnss_hold;
     w_exp = 3;
     d_shift = 3;
     learn_en = 1'b0;
-    configure(4096, 1'b0, 1.0e-3, aging, 5.0);
+    configure(4096, osc, 1.0e-3, aging, 5.0);
     set_loop(0.07, 0.0025, 0.5);
     set_thresholds(16.0, 128.0, 4, 8, 8, 3, 4.0, 2, 64.0, 256.0);
     start_servo();
@@ -795,7 +804,7 @@ module tb_gnss_hold;
     drift = real'(longint'(rb_d));
     drift_model = drift_expected();
     drift_share = (drift - drift_model) / drift_model;
-    $display("METRIC hold_learn_windows=%0d learned_slopes=%0d drift=%0.4e model_drift=%0.4e drift_error=%0.4f",
+    $display("METRIC %s_windows=%0d learned_slopes=%0d drift=%0.4e model_drift=%0.4e drift_error=%0.4f", metric_name,
              windows_seen, windows_learned, drift, drift_model, drift_share);
     if (windows_seen < 8) fail($sformatf("only %0d windows learned", windows_seen));
     if (drift_share > 0.05 || drift_share < -0.05) begin
@@ -811,8 +820,8 @@ module tb_gnss_hold;
     while (hold_closes < hold_slots) @(routine_done);
     te_end = true_te(tick);
     aging_error = 0.5 * aging * real'(hold_slots) * real'(hold_slots) * real'(tps);
-    $display("METRIC hold_learn_slots=%0d te_entry_ticks=%0.2f te_end_ticks=%0.2f aging_alone_ticks=%0.1f share=%0.4f hold_y_checked=%0d hold_y_errors=%0d",
-             hold_slots, te_entry, te_end, aging_error, (te_end - te_entry) / aging_error, hold_closes, hold_errors);
+    $display("METRIC %s_slots=%0d te_entry_ticks=%0.2f te_end_ticks=%0.2f aging_alone_ticks=%0.1f share=%0.4f hold_y_checked=%0d hold_y_errors=%0d",
+             metric_name, hold_slots, te_entry, te_end, aging_error, (te_end - te_entry) / aging_error, hold_closes, hold_errors);
     if (abs_real(te_end - te_entry) > 0.1 * aging_error) begin
       fail($sformatf("holdover time error %0.1f ticks after %0d slots, over 10%% of the aging's %0.1f", te_end - te_entry,
                      hold_slots, aging_error));
@@ -822,7 +831,7 @@ module tb_gnss_hold;
     // the pulse that returns is measured against the same time error
     wait_pulses(1);
     read_wide(RegTeLo, 40, value);
-    $display("METRIC hold_learn_return_te_ticks=%0.2f true_te_ticks=%0.2f", real'(value) / 256.0, true_te(tick));
+    $display("METRIC %s_return_te_ticks=%0.2f true_te_ticks=%0.2f", metric_name, real'(value) / 256.0, true_te(tick));
   endtask
 
   // holdover entry and exit, by LOS and by GNSS_OK, with every 1PPS edge checked
@@ -1236,12 +1245,16 @@ module tb_gnss_hold;
     int hold_slots;
     case (test_name)
       "hold_learn": begin
+        int steer;
         windows = 16;
         hold_slots = 2000;
+        steer = 0;
         void'($value$plusargs("WINDOWS=%d", windows));
         void'($value$plusargs("HOLD_SLOTS=%d", hold_slots));
+        void'($value$plusargs("STEER=%d", steer));
+        if (steer != 0) metric_name = "hold_learn_osc";
         cycle_budget = (longint'(windows) * 8 + longint'(hold_slots) + 500) * 4096;
-        test_hold_learn(windows, hold_slots);
+        test_hold_learn(windows, hold_slots, steer != 0);
       end
       "hold_edges": begin
         int steer;
@@ -1307,6 +1320,7 @@ module tb_gnss_hold;
     detect_edge = -1;
     qual_tick = -1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hold_learn";
+    metric_name = test_name;
     verbose = $test$plusargs("VERBOSE");
     bus = new(1);
     plant_seed = longint'($urandom());
@@ -1323,7 +1337,7 @@ module tb_gnss_hold;
 
     run_test();
 
-    $display("METRIC %s_edges_checked=%0d edges_off_exact_crossing=%0d edge_errors=%0d jams=%0d", test_name, edges_checked,
+    $display("METRIC %s_edges_checked=%0d edges_off_exact_crossing=%0d edge_errors=%0d jams=%0d", metric_name, edges_checked,
              edges_divisor_differ, edge_errors, jams);
     if (error_count == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
