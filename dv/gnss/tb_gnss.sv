@@ -631,7 +631,7 @@ module tb_gnss;
 
     wait_lock(80, lock_at);
     if (lock_at < 0) begin
-      fail("no lock in_bounds 80 pulses");
+      fail("no lock within 80 pulses");
       return;
     end
     wait_pulses(20);
@@ -669,7 +669,7 @@ module tb_gnss;
 
     wait_lock(100, lock_at);
     if (lock_at < 0) begin
-      fail($sformatf("no lock in_bounds 100 pulses, mode %0d", servo.mode));
+      fail($sformatf("no lock within 100 pulses, mode %0d", servo.mode));
       return;
     end
     first = pps_err.size();
@@ -771,7 +771,7 @@ module tb_gnss;
     plant.start(1);
     enable();
     wait_lock(80, lock_at);
-    if (lock_at < 0) fail("no lock in_bounds 80 pulses");
+    if (lock_at < 0) fail("no lock within 80 pulses");
   endtask
 
   // receiver delay step while locked, te per pulse against the response
@@ -969,7 +969,7 @@ module tb_gnss;
     enable();
     wait_lock(80, lock_at);
     if (lock_at < 0) begin
-      fail("no lock in_bounds 80 pulses");
+      fail("no lock within 80 pulses");
       return;
     end
     wait_pulses(10);
@@ -984,7 +984,7 @@ module tb_gnss;
     while (model_phase_jumps == 0 && plant.next_second < second + 10) @(posedge clk);
     if (model_phase_jumps != 1) fail("the model saw no phase jump");
     wait_lock(80, relock_at);
-    if (relock_at < 0) fail($sformatf("no relock in_bounds 80 pulses after the phase jump, mode %0d", servo.mode));
+    if (relock_at < 0) fail($sformatf("no relock within 80 pulses after the phase jump, mode %0d", servo.mode));
     wait_pulses(4);
     reg_read(RegOutlierCnt, value);
     if (int'(value) != cfg.outlier_cnt) fail($sformatf("OUTLIER_CNT %0d, expected %0d", value, cfg.outlier_cnt));
@@ -1015,7 +1015,7 @@ module tb_gnss;
     enable();
     wait_lock(80, lock_at);
     if (lock_at < 0) begin
-      fail("no lock in_bounds 80 pulses");
+      fail("no lock within 80 pulses");
       return;
     end
     wait_pulses(4);
