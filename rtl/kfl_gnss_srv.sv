@@ -797,6 +797,10 @@ module kfl_gnss_srv
   assert property (@(posedge clk_i) disable iff (reset_active)
       grant_pulse |-> !close_pend_q || pulse_older_q);
 
+  pulse_first_same_slot :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+      grant_pulse && close_pend_q |-> pulse_q.slot == close_q.slot);
+
   pulse_queue_in_order :
   assert property (@(posedge clk_i) disable iff (reset_active)
       pulse_tail_pend_q |-> pulse_pend_q && $signed(pulse_tail_q.slot - pulse_q.slot) > 0 &&
