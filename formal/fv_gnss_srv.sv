@@ -15,14 +15,34 @@ module fv_gnss_srv
   input kfl_gnss_mac_rsp_t    mac_rsp_i
 );
 
-  // The covers space events closely, so that the modes past ACQUIRE fall within their depth.
+  // A slot lasts at least TPS/2 ticks, and the formal TPS is 256. The covers use a TPS of 16,
+  // so that the modes past ACQUIRE fall within their depth. The front end gives pulses at
+  // least two ticks apart.
 `ifdef GNSS_REACH
-  localparam int unsigned Gap = 8;
+  localparam int unsigned CloseGap = 8;
 `else
-  localparam int unsigned Gap = 128;
+  localparam int unsigned CloseGap = 128;
 `endif
-  localparam int unsigned GapW = 8;
+  localparam int unsigned PulseGap = 2;
+  localparam int unsigned SinceW = 8;
   localparam int unsigned LeftW = 6;
+  localparam int unsigned CountW = $clog2(MaxChanges + 1);
+
+  // routine states of the unit
+  localparam logic [1:0] JobIdle = 2'd0;
+  localparam logic [1:0] JobRun = 2'd1;
+  localparam logic [1:0] JobApply = 2'd2;
+
+  // longest routines, grant to response, and of a pulse routine with the close after it
+  localparam int unsigned PulseMax = 45;
+  localparam int unsigned CloseMax = 33;
+  localparam int unsigned UnlockedCloseMax = 8;
+  localparam int unsigned PairMax = 37 + 2 + 33;
+  localparam int unsigned UnlockedPairMax = 45 + 2 + 8;
+
+  // ticks from a pulse's event to its grant while only a LOAD and changes hold it
+  localparam int unsigned LoadHold = 4 + 2 + MaxChanges;
+  localparam int unsigned ChangeHold = 1 + MaxChanges;
 
   // latency of each mac routine, grant to response, from the mac's table
   function automatic logic [LeftW-1:0] latency(kfl_gnss_mop_e op);
@@ -36,6 +56,10 @@ module fv_gnss_srv
       MOP_WINDOW:  return LeftW'(33);
       default:     return LeftW'(13);
     endcase
+  endfunction
+
+  function automatic logic [SinceW-1:0] since_up(logic [SinceW-1:0] since);
+    return (since == '1) ? since : since + 1'b1;
   endfunction
 
   logic                 win_en;
@@ -103,6 +127,7 @@ module fv_gnss_srv
   logic busy_q = 1'b0;
   logic [LeftW-1:0] left_q;
   logic port_q;
+  kfl_gnss_mop_e op_q;
   logic mac_idle;
   logic respond;
   logic grant;
@@ -127,6 +152,7 @@ module fv_gnss_srv
     end else if (grant) begin
       busy_q <= 1'b1;
       port_q <= grant_port;
+      op_q   <= mac_req[grant_port].op;
       left_q <= latency(mac_req[grant_port].op) - 1'b1;
     end else if (respond) begin
       busy_q <= 1'b0;
@@ -135,41 +161,28 @@ module fv_gnss_srv
     end
   end
 
-  // events spaced as the pulse front end gives them
-  // Closes are at least Gap ticks apart, and so are pulses. Each slot has at most one pulse or
-  // outlier, which comes after the close of the slot before (in the same tick at the earliest).
-  // LOS rises only at the close of an empty slot and falls only with a pulse. The settings that
-  // start a change between routines (EN, HOLD_EN, GNSS_OK) and the learned-value writes come
-  // at most every second tick, as APB writes do, and EN changes at most once in Gap ticks.
-  // Slot numbers are only read by the order check, so only that task numbers them.
+  // events as the pulse front end gives them
+  // Closes are at least CloseGap ticks apart and pulses at least PulseGap. Each slot has at
+  // most one pulse or outlier, which comes after the close of the slot before (in the same tick
+  // at the earliest), so a close always falls between the pulses of two neighbouring slots.
+  // LOS rises only at the close of an empty slot and falls only with a pulse. Settings and
+  // learned-value writes are free in every tick.
   logic [TickW-1:0] last_close_q;
-  logic [GapW-1:0] since_close_q = '1;
-  logic [GapW-1:0] since_pulse_q = '1;
-  logic [GapW-1:0] since_en_q = '1;
+  logic [SinceW-1:0] since_close_q = '1;
+  logic [SinceW-1:0] since_pulse_q = '1;
   logic pulse_in_slot_q = 1'b0;
   logic checked_in_slot_q = 1'b0;
   logic los_q;
-  logic [2:0] ctrl;
-  logic [2:0] ctrl_q;
-  logic write_q = 1'b0;
-  logic write;
-
-  assign ctrl  = {cfg_i.en, cfg_i.hold_en, cfg_i.gnss_ok};
-  assign write = (started && ctrl != ctrl_q) || learn_wr_i.a_load || learn_wr_i.d_load;
 
   always_ff @(posedge clk_i) begin
-    ctrl_q  <= ctrl;
-    write_q <= write;
-    los_q   <= los_i;
-    if (since_close_q != '1) since_close_q <= since_close_q + 1'b1;
-    if (since_pulse_q != '1) since_pulse_q <= since_pulse_q + 1'b1;
+    los_q <= los_i;
+    since_close_q <= since_up(since_close_q);
+    since_pulse_q <= since_up(since_pulse_q);
     if (close_valid_i) begin
       last_close_q  <= close_i.slot;
-      since_close_q <= '0;
+      since_close_q <= SinceW'(1);
     end
-    if (pulse_valid_i) since_pulse_q <= '0;
-    if (since_en_q != '1) since_en_q <= since_en_q + 1'b1;
-    if (started && cfg_i.en != ctrl_q[2]) since_en_q <= '0;
+    if (pulse_valid_i) since_pulse_q <= SinceW'(1);
     pulse_in_slot_q <= (pulse_in_slot_q && !close_valid_i) || pulse_valid_i;
     checked_in_slot_q <= (checked_in_slot_q && !close_valid_i) || pulse_valid_i || outlier_i;
   end
@@ -179,59 +192,113 @@ module fv_gnss_srv
     if (started) assume (rst_ni);
     if (close_valid_i) begin
       assume (close_i.filled == pulse_in_slot_q);
-      assume (since_close_q >= GapW'(Gap - 1));
+      assume (since_close_q >= SinceW'(CloseGap));
+      assume (close_i.slot == last_close_q + 1'b1);
     end
-    if (pulse_valid_i) assume (since_pulse_q >= GapW'(Gap - 1));
-`ifdef GNSS_ORDER
-    if (close_valid_i) assume (close_i.slot == last_close_q + 1'b1);
     if (pulse_valid_i) begin
+      assume (since_pulse_q >= SinceW'(PulseGap));
       assume (pulse_i.slot == (close_valid_i ? close_i.slot : last_close_q) + 1'b1);
     end
-`endif
     if (pulse_valid_i || outlier_i) begin
       assume (close_valid_i || !checked_in_slot_q);
       assume (!(pulse_valid_i && outlier_i));
     end
     if (started && los_i && !los_q) assume (close_valid_i && !close_i.filled);
     if (started && !los_i && los_q) assume (pulse_valid_i);
-    if (write_q) assume (!write);
-    if (started && cfg_i.en != ctrl_q[2]) assume (since_en_q >= GapW'(Gap - 1));
   end
 
   // routine account at the ports
+  // The pulse queue holds the head and the tail in event order. A close marks the pulses that
+  // wait after the grant of its tick as first, and a pulse of its tick comes after it.
   logic grant_pulse;
   logic grant_close;
-  logic pulse_owed_q = 1'b0;
-  logic [TickW-1:0] pulse_slot_q;
+  logic grant_load;
+  logic head_owed_q = 1'b0;
+  logic tail_owed_q = 1'b0;
+  logic head_first_q = 1'b0;
+  logic tail_first_q = 1'b0;
+  logic [TickW-1:0] head_slot_q;
+  logic [TickW-1:0] tail_slot_q;
+  logic signed [TeW-1:0] head_te_q;
+  logic signed [TeW-1:0] tail_te_q;
+  logic [SinceW-1:0] head_age_q;
+  logic [SinceW-1:0] tail_age_q;
   logic close_owed_q = 1'b0;
   logic [TickW-1:0] close_slot_q;
   logic pulse_since_update_q = 1'b0;
-  logic pulse_first_q = 1'b0;
   logic loop_update;
+  logic job_load_q;
+  logic [SinceW-1:0] job_age_q;
+  logic [TickW-1:0] job_slot_q;
 
   assign grant_pulse = mac_req_ready[MacPortPulse];
   assign grant_close = mac_req_ready[MacPortClose];
+  assign grant_load = grant_close && !close_owed_q;
   assign loop_update = grant_pulse && mac_req[MacPortPulse].op inside {MOP_ACQ, MOP_TRACK};
 
   always_ff @(posedge clk_i) begin
+    job_age_q <= since_up(job_age_q);
+    if (grant_pulse) job_age_q <= since_up(head_age_q);
+    if (grant_close) job_age_q <= since_up(since_close_q);
+    if (grant) job_load_q <= grant_load;
+    if (grant_pulse) job_slot_q <= head_slot_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic head_owed;
+    logic tail_owed;
+    logic head_first;
+    logic tail_first;
+    logic [TickW-1:0] head_slot;
+    logic signed [TeW-1:0] head_te;
+    logic [SinceW-1:0] head_age;
+
+    // grant
+    head_owed  = grant_pulse ? tail_owed_q : head_owed_q;
+    head_first = grant_pulse ? tail_first_q : head_first_q;
+    head_slot  = grant_pulse ? tail_slot_q : head_slot_q;
+    head_te    = grant_pulse ? tail_te_q : head_te_q;
+    head_age   = grant_pulse ? tail_age_q : head_age_q;
+    tail_owed  = tail_owed_q && !grant_pulse;
+    tail_first = tail_first_q;
+
+    // close
+    if (close_valid_i) begin
+      head_first = head_first || head_owed;
+      tail_first = tail_first || tail_owed;
+    end
+
+    // pulse, dropped when both entries are full
+    head_age_q <= since_up(head_age);
+    tail_age_q <= since_up(tail_age_q);
+    head_slot_q <= head_slot;
+    head_te_q <= head_te;
+    if (pulse_valid_i && !head_owed) begin
+      head_owed    = 1'b1;
+      head_first   = 1'b0;
+      head_slot_q <= pulse_i.slot;
+      head_te_q   <= pulse_i.te;
+      head_age_q  <= SinceW'(1);
+    end else if (pulse_valid_i && !tail_owed) begin
+      tail_owed    = 1'b1;
+      tail_first   = 1'b0;
+      tail_slot_q <= pulse_i.slot;
+      tail_te_q   <= pulse_i.te;
+      tail_age_q  <= SinceW'(1);
+    end
+
     if (!rst_ni) begin
-      pulse_owed_q  <= 1'b0;
-      close_owed_q  <= 1'b0;
+      head_owed_q  <= 1'b0;
+      tail_owed_q  <= 1'b0;
+      head_first_q <= 1'b0;
+      tail_first_q <= 1'b0;
+      close_owed_q <= 1'b0;
       pulse_since_update_q <= 1'b0;
-      pulse_first_q <= 1'b0;
     end else begin
-      // a close that finds a pulse waiting comes after it
-      if (grant_pulse) begin
-        pulse_first_q <= 1'b0;
-      end else if (close_valid_i && pulse_owed_q) begin
-        pulse_first_q <= 1'b1;
-      end
-      if (pulse_valid_i) begin
-        pulse_owed_q <= 1'b1;
-        pulse_slot_q <= pulse_i.slot;
-      end else if (grant_pulse) begin
-        pulse_owed_q <= 1'b0;
-      end
+      head_owed_q  <= head_owed;
+      tail_owed_q  <= tail_owed;
+      head_first_q <= head_first && head_owed;
+      tail_first_q <= tail_first && tail_owed;
       if (close_valid_i) begin
         close_owed_q <= 1'b1;
         close_slot_q <= close_i.slot;
@@ -241,7 +308,7 @@ module fv_gnss_srv
       if (pulse_valid_i) begin
         pulse_since_update_q <= 1'b1;
       end else if (loop_update) begin
-        pulse_since_update_q <= 1'b0;
+        pulse_since_update_q <= tail_owed_q;
       end
     end
   end
@@ -270,29 +337,33 @@ module fv_gnss_srv
   always_comb begin
     if (started && rst_ni) begin
       // routine_per_event
-      if (grant_pulse) assert (pulse_owed_q);
-      if (grant_close && !close_owed_q) assert (mac_req[MacPortClose].op == MOP_LOAD);
+      if (grant_pulse) assert (head_owed_q);
+      if (grant_load) assert (mac_req[MacPortClose].op == MOP_LOAD);
+      // pulse_queue_in_order, seen as the te of the oldest waiting pulse in its routine
+      if (grant_pulse) assert (mac_req[MacPortPulse].te == head_te_q);
+      // no_load_ahead_of_event
+      if (grant_load) assert (!head_owed_q);
       // one_update_per_slot
       if (loop_update) assert (pulse_since_update_q);
-`ifdef GNSS_QUEUE
       // pulse_queue_no_overrun
-      if (pulse_valid_i) assert (!pulse_owed_q || grant_pulse);
-`endif
-`ifdef GNSS_QUEUE
+      if (pulse_valid_i) assert (!tail_owed_q || grant_pulse);
       // close_queue_no_overrun
       if (close_valid_i) assert (!close_owed_q || grant_close);
-`endif
-`ifdef GNSS_ORDER
       // pulse_before_close
-      if (grant_close && close_owed_q && pulse_owed_q) begin
-        assert ($signed(pulse_slot_q - close_slot_q) > 0);
+      if (grant_close && close_owed_q && head_owed_q) begin
+        assert ($signed(head_slot_q - close_slot_q) > 0);
       end
-`endif
-`ifdef GNSS_ORDER
       // close_before_later_pulse, and a pulse that came first goes first
-      if (grant_pulse) assert (!close_owed_q || pulse_first_q);
-      if (grant_close && close_owed_q) assert (!pulse_first_q);
-`endif
+      if (grant_pulse) assert (!close_owed_q || head_first_q);
+      if (grant_close && close_owed_q) assert (!head_first_q);
+      // pulse_first_same_slot
+      if (grant_pulse && close_owed_q) assert (head_slot_q == close_slot_q);
+      // pulse_granted_in_time
+      if (head_owed_q && head_age_q >= SinceW'(GrantBound)) assert (grant_pulse);
+      // close_granted_in_time
+      if (close_owed_q && since_close_q >= SinceW'(GrantBound)) assert (grant_close);
+      // event_loaded_in_time
+      if (freq_load && !job_load_q) assert (job_age_q <= SinceW'(LoadBound));
       // loads_at_routine_end
       assert (freq_load == rsp_qq);
       // loads_together
@@ -306,11 +377,125 @@ module fv_gnss_srv
     end
   end
 
+  // lemmas for the induction
+  // Each waiting event has a bound on the ticks left to its grant: the rest of the running
+  // routine, the changes that may still be made while events wait, and the routines of the
+  // events ahead of it. A close routine can only be a WINDOW while the loop is locked or a TRACK
+  // routine can lock it first, and a pulse routine can only be an ACQ in ACQUIRE, which no
+  // WINDOW follows. A routine of an earlier slot ends within its grant bound and latency, so it
+  // has ended when the next close comes. A pulse of the open slot waits for a LOAD and changes
+  // only, or ends before the next close, so the next slot's pulse finds it close to its grant.
+  logic job_on;
+  logic pair_small;
+  int unsigned to_idle;
+  int unsigned close_ahead_max;
+  int unsigned head_left;
+  int unsigned tail_left;
+  int unsigned close_left;
+  logic [CountW-1:0] changes;
+
+  assign job_on  = busy_q || rsp_q;
+  assign changes = dut.change_count_q;
+  assign pair_small = stat.mode inside {GM_OFF, GM_ACQUIRE} && (!job_on || job_load_q);
+
+  always_comb begin
+    to_idle = busy_q ? int'(left_q) + 2 : (rsp_q ? 1 : 0);
+    close_ahead_max = (dut.locked_q || (job_on && op_q == MOP_TRACK)) ? CloseMax : UnlockedCloseMax;
+    head_left = to_idle + MaxChanges - int'(changes);
+    if (close_owed_q && !head_first_q) head_left += close_ahead_max + 2;
+    tail_left = to_idle + MaxChanges - int'(changes) + (pair_small ? UnlockedPairMax : PairMax) + 2;
+    close_left = to_idle + MaxChanges - int'(changes);
+    if (head_first_q) close_left += PulseMax + 2;
+  end
+
+  always_comb begin
+    if (started && rst_ni) begin
+      // routine state and the mac model
+      assert (dut.job_q inside {JobIdle, JobRun, JobApply});
+      assert (busy_q == (dut.job_q == JobRun));
+      assert (rsp_q == (dut.job_q == JobApply));
+      if (busy_q) assert (left_q < latency(op_q));
+      if (job_on) begin
+        assert (port_q == dut.job_pulse_q && op_q == dut.job_op_q);
+        if (job_load_q) assert (!port_q && op_q == MOP_LOAD);
+        if (job_load_q) assert (stat.mode inside {GM_OFF, GM_ACQUIRE});
+        if (port_q) assert (op_q inside {MOP_MEAS, MOP_ACQ, MOP_TRACK});
+        else assert (!(op_q inside {MOP_MEAS, MOP_ACQ, MOP_TRACK}));
+        if (op_q == MOP_ACQ) assert (stat.mode == GM_ACQUIRE);
+        if (op_q inside {MOP_TRACK, MOP_LEARN, MOP_WINDOW}) assert (stat.mode == GM_TRACK);
+        if (op_q == MOP_HOLD) assert (stat.mode == GM_HOLDOVER);
+      end
+      if (stat.mode == GM_HOLDOVER) assert (dut.locked_q);
+      if (dut.load_pend_q) assert (stat.mode inside {GM_OFF, GM_ACQUIRE} && !job_on);
+      if (dut.locked_q) assert (stat.mode inside {GM_TRACK, GM_HOLDOVER});
+
+      // queues and slots
+      assert (head_owed_q == dut.pulse_pend_q);
+      assert (tail_owed_q == dut.pulse_tail_pend_q);
+      assert (close_owed_q == dut.close_pend_q);
+      assert (head_first_q == dut.pulse_older_q);
+      assert (tail_first_q == dut.pulse_tail_older_q);
+      if (head_owed_q) assert (head_te_q == dut.pulse_q.te && pulse_since_update_q);
+      if (tail_owed_q) assert (tail_te_q == dut.pulse_tail_q.te);
+      if (close_owed_q) assert (close_slot_q == last_close_q);
+      if (head_first_q) begin
+        assert (head_owed_q && close_owed_q && head_slot_q == last_close_q);
+        assert (head_age_q > since_close_q);
+      end
+      if (head_owed_q && !head_first_q) begin
+        assert (head_slot_q == last_close_q + 1'b1 && head_age_q <= since_close_q);
+        assert (checked_in_slot_q && pulse_in_slot_q);
+      end
+      if (tail_owed_q) begin
+        assert (head_first_q && !tail_first_q && tail_slot_q == last_close_q + 1'b1);
+        assert (tail_age_q <= since_close_q && head_age_q >= tail_age_q + SinceW'(PulseGap));
+        assert (checked_in_slot_q && pulse_in_slot_q);
+      end
+
+      // changes_ahead_capped
+      assert (changes <= CountW'(MaxChanges));
+
+      // routines of earlier events
+      if (job_on && !job_load_q) begin
+        assert (int'(job_age_q) + to_idle <= GrantBound + int'(latency(op_q)) + 2);
+        if (!port_q) assert (job_age_q == since_close_q);
+        if (port_q) begin
+          assert (job_slot_q == last_close_q || job_slot_q == last_close_q + 1'b1);
+          if (job_slot_q == last_close_q) begin
+            assert (close_owed_q && job_age_q >= since_close_q);
+          end else begin
+            assert (checked_in_slot_q && pulse_in_slot_q);
+            assert (!head_owed_q || head_first_q);
+          end
+        end
+      end
+      if (job_on && job_load_q && head_owed_q) begin
+        assert (int'(head_age_q) + to_idle <= int'(latency(MOP_LOAD)) + 2);
+      end
+
+      // ticks left to each grant
+      if (head_owed_q) assert (int'(head_age_q) + head_left <= GrantBound);
+      if (tail_owed_q) assert (int'(tail_age_q) + tail_left <= GrantBound);
+      if (close_owed_q) assert (int'(since_close_q) + close_left <= GrantBound);
+      if (head_owed_q) begin
+        assert (int'(head_age_q) + head_left <= ChangeHold
+            || (pair_small && int'(head_age_q) + head_left <= LoadHold)
+            || (!head_first_q && int'(since_close_q) + head_left < CloseGap));
+      end
+    end
+  end
+
   // reachability
   always_comb begin
     if (started && rst_ni) begin
-      cover (grant_close && close_owed_q && pulse_owed_q);
-      cover (grant_close && !close_owed_q);
+      cover (grant_close && close_owed_q && head_owed_q);
+      cover (grant_pulse && close_owed_q);
+      cover (pulse_valid_i && head_owed_q && !grant_pulse);
+      cover (grant_pulse && tail_owed_q && close_owed_q);
+      cover (grant_load);
+      cover (grant_pulse && dut.load_pend_q);
+      cover (grant && dut.changes_capped
+          && (dut.go_off || dut.go_on || dut.go_learn_wr || dut.go_jump || dut.go_hold));
       cover (grant_pulse && mac_req[MacPortPulse].op == MOP_ACQ);
       cover (stat.mode == GM_TRACK && mode_q == GM_ACQUIRE);
       cover (jam_valid);
