@@ -76,10 +76,12 @@ package kfl_gnss_ctl_model_pkg;
 
   localparam int StatLocked = 2;
   localparam int StatLos = 3;
+  localparam int StatClamp = 4;
   localparam int StatLearned = 10;
   localparam int StatQerrFresh = 11;
   localparam int StatRefValid = 12;
   localparam int StatSlewActive = 13;
+  localparam int StatBusy = 14;
   localparam int StatLearning = 15;
 
   localparam int CmdTodStep = 0;
@@ -200,6 +202,55 @@ package kfl_gnss_ctl_model_pkg;
   localparam routine_latency_t PulseTrackLatency = '{event_to_load: 40, grant_to_load: 39};
   localparam routine_latency_t CloseOffLatency = '{event_to_load: 7, grant_to_load: 6};
   localparam routine_latency_t CloseTrackLatency = '{event_to_load: 11, grant_to_load: 10};
+
+  // routines of the shared unit and their grant to load tick latencies
+  typedef enum {
+    OpMeas,
+    OpAcq,
+    OpTrack,
+    OpLoad,
+    OpAdvance,
+    OpLearn,
+    OpWindow,
+    OpHold
+  } servo_op_e;
+
+  function automatic longint grant_to_load(servo_op_e op);
+    case (op)
+      OpMeas: return 30;
+      OpAcq: return 47;
+      OpTrack: return 39;
+      OpLoad: return 6;
+      OpAdvance: return 10;
+      OpLearn: return 14;
+      OpWindow: return 35;
+      default: return 15;
+    endcase
+  endfunction
+
+  // changes between routines in their priority order
+  typedef enum {
+    ChangeNone,
+    ChangeOff,
+    ChangeAcquire,
+    ChangeLearned,
+    ChangeJump,
+    ChangeHoldover
+  } change_e;
+
+  // the change limit while events wait, and the longest waits from the event tick
+  localparam longint MaxChanges = 4;
+  localparam longint GrantBound = 77;
+  localparam longint LoadBound = 124;
+  localparam longint CloseGrantBound = 56;
+  localparam longint CloseLoadBound = 74;
+  localparam longint LoneGrantBound = 10;
+  localparam int PulseQueueDepth = 2;
+
+  // STATUS bit 7 is reserved and reads 0
+  localparam int StatReserved = 7;
+
+  typedef logic signed [127:0] wide_t;
 
   function automatic bit [31:0] lane_mask(bit [3:0] strb);
     bit [31:0] mask;
@@ -485,12 +536,18 @@ package kfl_gnss_ctl_model_pkg;
 
   typedef enum {
     RoutinePulse,
-    RoutineClose
+    RoutineClose,
+    RoutineLoad
   } routine_e;
 
   typedef struct {
     routine_e kind;
     longint tick;
+    longint event_tick;
+    longint grant;
+    longint load;
+    servo_op_e op;
+    kfl_gnss_mode_e mode;
     longint te;
     longint slot;
     bit qerr_use;
@@ -498,6 +555,19 @@ package kfl_gnss_ctl_model_pkg;
     bit follows;
     bit filled;
   } routine_t;
+
+  // servo state as the registers show it: a routine's results from its load tick, a change
+  // between routines from the tick after the one it is made in
+  typedef struct {
+    kfl_gnss_mode_e mode;
+    bit locked;
+    longint y;
+    longint a;
+    longint d;
+    longint win_count;
+    bit learned;
+    bit clamp;
+  } servo_shown_t;
 
   // registers, pulse front end and the servo modes a control-plane test needs
   class gnss_ctl_model;
@@ -572,9 +642,38 @@ package kfl_gnss_ctl_model_pkg;
     bit after_jam;
     longint te_c_read;
     longint y;
-    bit en_change;
-    bit off_load;
     routine_t routines[$];
+    bit job_running;
+    routine_t job;
+    bit [31:0] job_settings[bit [11:0]];
+    bit load_due;
+    longint change_count;
+    longint limit_holds;
+    longint changes_made;
+    bit trace;
+    routine_t done[$];
+    string alarms[$];
+    servo_shown_t shown;
+    bit busy_history[3];
+    longint busy_compared[2];
+    longint holdover_entries;
+    bit pending_a;
+    longint pending_a_value;
+    bit pending_d;
+    longint pending_d_value;
+    longint commit_tick[$];
+    bit commit_a[$];
+    longint commit_value[$];
+    routine_t lost[$];
+    longint integrator;
+    wide_t prediction;
+    bit have_window;
+    longint learn_slots;
+    wide_t learn_sum;
+    bit slope_chain;
+    bit learn_cut;
+    bit clamp_flag;
+    bit [31:0] y_hi_snap;
     bit slew_shown;
     longint slew_cmd_due;
     bit slew_cmd_start;
@@ -585,7 +684,6 @@ package kfl_gnss_ctl_model_pkg;
     longint loads;
     longint jam_ticks[$];
     longint pulse_done_ticks[$];
-    bit y_known;
 
     function new();
       lat = LatencyDefault;
@@ -654,16 +752,55 @@ package kfl_gnss_ctl_model_pkg;
       after_jam = 0;
       te_c_read = 0;
       y = 0;
-      y_known = 1;
-      en_change = 0;
-      off_load = 0;
       routines.delete();
+      job_running = 0;
+      job_settings.delete();
+      load_due = 0;
+      change_count = 0;
+      pending_a = 0;
+      pending_a_value = 0;
+      pending_d = 0;
+      pending_d_value = 0;
+      commit_tick.delete();
+      commit_a.delete();
+      commit_value.delete();
+      integrator = 0;
+      prediction = 0;
+      have_window = 0;
+      learn_slots = 0;
+      learn_sum = 0;
+      slope_chain = 0;
+      learn_cut = 0;
+      clamp_flag = 0;
+      y_hi_snap = 0;
       slew_shown = 0;
       slew_cmd_due = -1;
       slew_cmd_start = 0;
       slew_cmd_length = 0;
       outlier_due.delete();
       jump_due = -1;
+      take_shown();
+      take_busy(1);
+    endfunction
+
+    function void take_shown();
+      shown = '{mode: mode, locked: locked, y: y, a: a_value, d: d_value, win_count: win_count, learned: learned,
+                clamp: clamp_flag};
+    endfunction
+
+    // BUSY has no tick of its own in the specification, so it is compared only where the servo's state has
+    // held for three ticks and no event arrives in this tick or the next
+    function void take_busy(bit clear);
+      busy_history[0] = busy_history[1];
+      busy_history[1] = busy_history[2];
+      busy_history[2] = !clear && (job_running || event_waits() || load_due);
+      if (clear) busy_history = '{0, 0, 0};
+    endfunction
+
+    function bit busy_known();
+      if (busy_history[0] != busy_history[2] || busy_history[1] != busy_history[2]) return 0;
+      foreach (routines[k]) if (routines[k].event_tick >= now && routines[k].event_tick <= now + 1) return 0;
+      return 1;
     endfunction
 
     // settings
@@ -709,12 +846,13 @@ package kfl_gnss_ctl_model_pkg;
       return !ctrl(CtrlSteer);
     endfunction
 
+    // STATUS.LEARNING and the servo being off, as the register file sees them in this tick
     function bit learning();
-      return mode == GM_TRACK && locked && ctrl(CtrlLearnEn) && !los && ctrl(CtrlGnssOk);
+      return shown.mode == GM_TRACK && shown.locked && ctrl(CtrlLearnEn) && !view().los && ctrl(CtrlGnssOk);
     endfunction
 
     function bit servo_off();
-      return mode == GM_OFF && !ctrl(CtrlEn);
+      return shown.mode == GM_OFF && !ctrl(CtrlEn);
     endfunction
 
     // STATUS.SLEW_ACTIVE as the time scale's register shows it in this tick
@@ -822,9 +960,10 @@ package kfl_gnss_ctl_model_pkg;
         last_closed = close_slot & 64'hFFFF_FFFF;
         closes.push_back(last_closed);
         close_ticks.push_back(now);
-        routine = '{kind: RoutineClose, tick: now, slot: last_closed, filled: slot_filled,
-                    te: 0, qerr_use: 0, qerr: 0, follows: 0};
-        routines.push_back(routine);
+        routine = blank_routine(RoutineClose);
+        routine.slot = last_closed;
+        routine.filled = slot_filled;
+        queue_event(routine);
         if (!slot_filled) begin
           count(CntEmpty);
           empty_run++;
@@ -897,9 +1036,13 @@ package kfl_gnss_ctl_model_pkg;
                 empty_run = 0;
                 count(CntPulses);
                 if (mode == GM_TRACK) outlier_run = 0;
-                routine = '{kind: RoutinePulse, tick: now, te: rec.te, slot: slot_open,
-                            qerr_use: rec.qerr_use, qerr: rec.qerr, follows: prev_filled, filled: 0};
-                routines.push_back(routine);
+                routine = blank_routine(RoutinePulse);
+                routine.te = rec.te;
+                routine.slot = slot_open;
+                routine.qerr_use = rec.qerr_use;
+                routine.qerr = rec.qerr;
+                routine.follows = prev_filled;
+                queue_event(routine);
               end
             end
           end
@@ -976,7 +1119,7 @@ package kfl_gnss_ctl_model_pkg;
       if (!locked) begin
         if (abs64(te_c) <= longint'(rw[RegLockThr][ThrW-1:0])) lock_run++;
         else lock_run = 0;
-        if (lock_run >= count_field(RegCounts, 0)) begin
+        if (lock_run > 0 && lock_run >= count_field(RegCounts, 0)) begin
           locked = 1;
           lock_run = 0;
           unlock_run = 0;
@@ -985,7 +1128,7 @@ package kfl_gnss_ctl_model_pkg;
       end else begin
         if (abs64(te_c) > longint'(rw[RegUnlockThr][ThrW-1:0])) unlock_run++;
         else unlock_run = 0;
-        if (unlock_run >= count_field(RegCounts, UnlockCntLsb)) begin
+        if (unlock_run > 0 && unlock_run >= count_field(RegCounts, UnlockCntLsb)) begin
           locked = 0;
           unlock_run = 0;
           lock_run = 0;
@@ -994,29 +1137,65 @@ package kfl_gnss_ctl_model_pkg;
       end
     endfunction
 
+    function longint y_max();
+      return (longint'(rw[RegYMaxHi][14:0]) << 32) | longint'(rw[RegYMaxLo]);
+    endfunction
+
+    function longint sat_y(longint value);
+      if (value > y_max()) return y_max();
+      if (value < -y_max()) return -y_max();
+      return value;
+    endfunction
+
+    // sat48((K x) >>> k) with the gain's signed shift
+    function longint gain_term(bit [11:0] addr, longint x);
+      longint product;
+      longint k;
+      product = longint'(rw[addr][17:0]) * x;
+      k = sext(longint'(rw[addr][GainShiftLsb+:KShiftW]), KShiftW);
+      product = k >= 0 ? product >>> k : product <<< -k;
+      if (product > (longint'(1) <<< 47) - 1) return (longint'(1) <<< 47) - 1;
+      if (product < -(longint'(1) <<< 47)) return -(longint'(1) <<< 47);
+      return product;
+    endfunction
+
+    function longint clamp24(longint value);
+      if (value > (longint'(1) <<< 23) - 1) return (longint'(1) <<< 23) - 1;
+      if (value < -(longint'(1) <<< 23)) return -(longint'(1) <<< 23);
+      return value;
+    endfunction
+
     function void pulse_routine(routine_t routine);
       longint te_c;
       longint d;
+      longint e;
+      longint term_i;
       bit jam_en;
+      bit hold;
       te_c = te_c_of(routine.te, routine.qerr_use, routine.qerr);
       te_c_read = te_c;
+      clamp_flag = clamp24(te_c) != te_c;
       jam_en = ctrl(CtrlJamEn);
       pulse_done_ticks.push_back(now);
       raise(IrqPulse);
       case (mode)
+        GM_OFF: y = y_bias();
         GM_ACQUIRE: begin
           if (after_jam) begin
             after_jam = 0;
-          end else if (routine.follows && has_prev) begin
-            d = te_c - te_c_prev;
-            if (abs64(d) > longint'(rw[RegFreq][ThrW-1:0])) begin
-              freq_count = 0;
-              y_known = 0;
-            end else freq_count++;
+          end else begin
+            if (routine.follows && has_prev) begin
+              d = te_c - te_c_prev;
+              if (abs64(d) > longint'(rw[RegFreq][ThrW-1:0])) begin
+                integrator = sat_y(integrator - gain_term(RegKf, clamp24(d)));
+                freq_count = 0;
+              end else freq_count++;
+            end
+            y = integrator;
           end
           te_c_prev = te_c;
           has_prev = 1;
-          if (freq_count >= longint'(rw[RegFreq][FreqCntLsb+:CntW])) begin
+          if (freq_count > 0 && freq_count >= longint'(rw[RegFreq][FreqCntLsb+:CntW])) begin
             freq_count = 0;
             if (jam_en && abs64(te_c) > longint'(rw[RegJamThr])) do_jam(te_c);
             mode = GM_TRACK;
@@ -1028,7 +1207,11 @@ package kfl_gnss_ctl_model_pkg;
         GM_TRACK: begin
           if (after_jam) after_jam = 0;
           else begin
-            y_known = 0;
+            e = clamp24(te_c);
+            term_i = gain_term(RegKi, e);
+            hold = e != te_c || (y >= y_max() && term_i < 0) || (y <= -y_max() && term_i > 0);
+            if (!hold) integrator = sat_y(integrator - term_i);
+            y = sat_y(integrator - gain_term(RegKp, e));
             lock_count(te_c);
           end
         end
@@ -1039,6 +1222,9 @@ package kfl_gnss_ctl_model_pkg;
             raise(IrqRecover);
             if (jam_en && abs64(te_c) > longint'(rw[RegJamThr])) do_jam(te_c);
             mode = GM_TRACK;
+            integrator = y;
+            lock_run = 0;
+            unlock_run = 0;
             outlier_run = 0;
           end
         end
@@ -1046,43 +1232,279 @@ package kfl_gnss_ctl_model_pkg;
       endcase
     endfunction
 
-    // mode changes between routines
-    function void servo_idle();
-      if (en_change) begin
-        en_change = 0;
-        if (!ctrl(CtrlEn) && mode != GM_OFF) begin
+    function wide_t sat_wide(wide_t value, int width);
+      if (value > (wide_t'(1) <<< (width - 1)) - 1) return (wide_t'(1) <<< (width - 1)) - 1;
+      if (value < -(wide_t'(1) <<< (width - 1))) return -(wide_t'(1) <<< (width - 1));
+      return value;
+    endfunction
+
+    function void advance_prediction();
+      prediction = sat_wide(prediction + wide_t'(d_value), 64);
+    endfunction
+
+    // the close that ends a learning window, with the settings of its grant tick
+    function void end_window();
+      int w;
+      wide_t a_new;
+      wide_t d_new;
+      w = int'(rw[RegLearn][WExpW-1:0]);
+      learn_sum += wide_t'(integrator);
+      a_new = sat_wide(learn_sum >>> w, YW);
+      if (slope_chain) begin
+        d_new = sat_wide((a_new - wide_t'(a_value)) <<< (16 - w), DriftW);
+        if (!learned) begin
+          d_value = longint'(d_new);
+          learned = 1;
+          raise(IrqLearned);
+        end else begin
+          d_value = longint'(sat_wide(wide_t'(d_value) + ((d_new - wide_t'(d_value)) >>> rw[RegLearn][11:8]), DriftW));
+        end
+      end
+      a_value = longint'(a_new);
+      prediction = sat_wide((a_new <<< 16) + (wide_t'(d_value) <<< (w - 1)), 64);
+      if (win_count < 64'hFFFF) win_count++;
+      have_window = 1;
+      learn_sum = 0;
+      learn_slots = 0;
+      slope_chain = 1;
+    endfunction
+
+    // a close routine, or the load queued by the change to OFF
+    function void close_routine(routine_t routine);
+      wide_t rounded;
+      case (routine.op)
+        OpLoad: if (mode == GM_OFF) y = y_bias();
+        OpAdvance: advance_prediction();
+        OpLearn: begin
+          learn_sum += wide_t'(integrator);
+          learn_slots++;
+          advance_prediction();
+        end
+        OpWindow: end_window();
+        OpHold: begin
+          advance_prediction();
+          rounded = (prediction + (wide_t'(1) <<< 15)) >>> 16;
+          if (rounded > wide_t'(y_max())) rounded = wide_t'(y_max());
+          if (rounded < -wide_t'(y_max())) rounded = -wide_t'(y_max());
+          y = longint'(rounded);
+          integrator = y;
+        end
+        default: ;
+      endcase
+
+      // a routine that learning stopped under drops its sum and count and keeps the rest
+      if (learn_cut && routine.op inside {OpLearn, OpWindow}) begin
+        learn_sum = 0;
+        learn_slots = 0;
+        slope_chain = 0;
+      end
+    endfunction
+
+    function bit servo_learning();
+      return mode == GM_TRACK && locked && ctrl(CtrlLearnEn) && !view().los && ctrl(CtrlGnssOk);
+    endfunction
+
+    function servo_op_e op_of(routine_t routine);
+      if (routine.kind == RoutineLoad) return OpLoad;
+      if (routine.kind == RoutinePulse) begin
+        if (mode == GM_ACQUIRE && !after_jam) return OpAcq;
+        if (mode == GM_TRACK && !after_jam) return OpTrack;
+        return OpMeas;
+      end
+      case (mode)
+        GM_OFF: return OpLoad;
+        GM_HOLDOVER: return OpHold;
+        GM_TRACK: begin
+          if (!servo_learning()) return OpAdvance;
+          return learn_slots + 1 >= (longint'(1) << rw[RegLearn][WExpW-1:0]) ? OpWindow : OpLearn;
+        end
+        default: return OpAdvance;
+      endcase
+    endfunction
+
+    function routine_t blank_routine(routine_e kind);
+      routine_t routine;
+      routine.kind = kind;
+      routine.tick = now;
+      routine.event_tick = kind == RoutineLoad ? -1 : now + lat.front_event;
+      routine.grant = -1;
+      routine.load = -1;
+      routine.op = OpLoad;
+      routine.mode = GM_OFF;
+      routine.te = 0;
+      routine.slot = 0;
+      routine.qerr_use = 0;
+      routine.qerr = 0;
+      routine.follows = 0;
+      routine.filled = 0;
+      return routine;
+    endfunction
+
+    function void queue_event(routine_t routine);
+      routines.push_back(routine);
+    endfunction
+
+    // the pulse queue holds two and the close queue one. A third pulse is dropped, which cannot happen
+    // while closes are far apart, so the model also raises an alarm
+    function void queue_depth();
+      int pulses_in;
+      int closes_in;
+      pulses_in = 0;
+      closes_in = 0;
+      for (int k = 0; k < routines.size(); k++) begin
+        if (routines[k].event_tick <= now && routines[k].kind == RoutinePulse) begin
+          if (pulses_in == PulseQueueDepth) begin
+            lost.push_back(routines[k]);
+            alarms.push_back($sformatf("testbench: the pulse of event tick %0d finds the pulse queue full",
+                                       routines[k].event_tick));
+            routines.delete(k);
+            k--;
+            continue;
+          end
+          pulses_in++;
+        end
+        if (routines[k].event_tick <= now && routines[k].kind == RoutineClose) closes_in++;
+      end
+      if (closes_in > 1) alarms.push_back($sformatf("%0d close events in the one-deep queue", closes_in));
+    endfunction
+
+    // an event waits from the tick after its event tick until its grant
+    function bit event_waits();
+      foreach (routines[k]) if (routines[k].event_tick < now) return 1;
+      return 0;
+    endfunction
+
+    function bit busy();
+      return routines.size() > 0 || job_running || load_due;
+    endfunction
+
+    function change_e due_change();
+      if (!ctrl(CtrlEn) && mode != GM_OFF) return ChangeOff;
+      if (ctrl(CtrlEn) && mode == GM_OFF) return ChangeAcquire;
+      if (pending_a || pending_d) return ChangeLearned;
+      if (jump_due >= 0 && now >= jump_due && mode == GM_TRACK) return ChangeJump;
+      if (mode == GM_TRACK && locked && ctrl(CtrlHoldEn) && (view().los || !ctrl(CtrlGnssOk))) return ChangeHoldover;
+      return ChangeNone;
+    endfunction
+
+    function void make_change(change_e change);
+      case (change)
+        ChangeOff: begin
           mode = GM_OFF;
-          if (locked) locked = 0;
-          off_load = 1;
+          locked = 0;
+          lock_run = 0;
+          unlock_run = 0;
+          outlier_run = 0;
+          reacq_run = 0;
+          freq_count = 0;
+          has_prev = 0;
+          after_jam = 0;
+          jump_due = -1;
+          load_due = 1;
           y = y_bias();
-          y_known = 1;
-        end else if (ctrl(CtrlEn) && mode == GM_OFF) begin
+        end
+        ChangeAcquire: begin
           mode = GM_ACQUIRE;
+          integrator = y_bias();
+          y = integrator;
           has_prev = 0;
           freq_count = 0;
           lock_run = 0;
+          unlock_run = 0;
+          outlier_run = 0;
           after_jam = 0;
-          y = y_bias();
         end
-      end
-      if (jump_due >= 0 && now >= jump_due) begin
-        jump_due = -1;
-        if (mode == GM_TRACK) begin
+        ChangeLearned: begin
+          if (pending_a) begin
+            a_value = pending_a_value;
+            prediction = wide_t'(a_value) <<< 16;
+            have_window = 1;
+            slope_chain = 0;
+            if (win_count < 64'hFFFF) win_count++;
+          end
+          if (pending_d) begin
+            d_value = pending_d_value;
+            learned = 1;
+          end
+          pending_a = 0;
+          pending_d = 0;
+        end
+        ChangeJump: begin
+          jump_due = -1;
           raise_change(IrqPhaseJump);
           if (locked) raise_change(IrqUnlock);
           locked = 0;
           lock_run = 0;
           unlock_run = 0;
+          outlier_run = 0;
           mode = GM_ACQUIRE;
           has_prev = 0;
           freq_count = 0;
         end
-      end else if (mode == GM_TRACK && locked && ctrl(CtrlHoldEn) && (view().los || !ctrl(CtrlGnssOk))) begin
-        mode = GM_HOLDOVER;
-        reacq_run = 0;
-        outlier_run = 0;
-        raise_change(IrqHoldover);
+        ChangeHoldover: begin
+          mode = GM_HOLDOVER;
+          reacq_run = 0;
+          outlier_run = 0;
+          if (!have_window) prediction = wide_t'(integrator) <<< 16;
+          raise_change(IrqHoldover);
+          holdover_entries++;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void grant(int index);
+      if (index < 0) job = blank_routine(RoutineLoad);
+      else begin
+        job = routines[index];
+        routines.delete(index);
       end
+      job.grant = now;
+      job.mode = mode;
+      learn_cut = 0;
+      job.op = op_of(job);
+      job.load = now + grant_to_load(job.op);
+      job_settings = rw;
+      job_running = 1;
+      load_due = 0;
+      if (trace) $display("servo %0d: grant %s %s, event tick %0d, load tick %0d", now, job.kind.name(), job.op.name(),
+                          job.event_tick, job.load);
+    endfunction
+
+    // an idle tick makes one change or grants one routine
+    function void servo_idle();
+      int pulse_at;
+      int close_at;
+      bit waiting;
+      change_e change;
+      pulse_at = -1;
+      close_at = -1;
+      foreach (routines[k]) begin
+        if (routines[k].event_tick < now) begin
+          if (routines[k].kind == RoutinePulse && pulse_at < 0) pulse_at = k;
+          if (routines[k].kind == RoutineClose && close_at < 0) close_at = k;
+        end
+      end
+      waiting = pulse_at >= 0 || close_at >= 0;
+      if (jump_due >= 0 && now >= jump_due && mode != GM_TRACK) jump_due = -1;
+
+      change = due_change();
+      if (change != ChangeNone) begin
+        if (!waiting || change_count < MaxChanges) begin
+          make_change(change);
+          changes_made++;
+          if (waiting) change_count++;
+          if (trace) $display("servo %0d: change %s, %0d made with an event waiting", now, change.name(), change_count);
+          return;
+        end
+        limit_holds++;
+      end
+
+      // the close goes first unless a pulse that arrived before it waits
+      if (close_at >= 0 && !(pulse_at >= 0 && routines[pulse_at].event_tick < routines[close_at].event_tick))
+        grant(close_at);
+      else if (pulse_at >= 0) grant(pulse_at);
+      else if (load_due) grant(-1);
     endfunction
 
     // a change between routines shows in STATUS from the next tick and in IRQ_RAW one tick later
@@ -1097,28 +1519,57 @@ package kfl_gnss_ctl_model_pkg;
       end
     endfunction
 
-    // a load tick ends the oldest routine
-    function void load_tick(longint word, output string problem);
-      routine_t routine;
+    // the load tick of the running routine
+    function void finish_job(longint word, output string problem);
+      bit [31:0] live[bit [11:0]];
       longint inc;
       problem = "";
       loads++;
-      if (off_load) begin
-        off_load = 0;
-      end else if (routines.size() == 0) begin
-        problem = "a load with no routine waiting";
-      end else begin
-        routine = routines.pop_front();
-        if (routine.kind == RoutinePulse) pulse_routine(routine);
-      end
-      if (mode == GM_OFF) begin
-        y = y_bias();
-        y_known = 1;
-        if (word != y) problem = $sformatf("freq_word 0x%012h in OFF, Y_BIAS 0x%012h", 48'(word), 48'(y));
-      end
-      if (!y_known) y = word;
+      live = rw;
+      rw = job_settings;
+      if (job.kind == RoutinePulse) pulse_routine(job);
+      else close_routine(job);
+      if (word != y)
+        problem = $sformatf("freq_word_o 0x%012h at the load of the %s routine (%s, event tick %0d), model 0x%012h",
+                            48'(word), job.kind.name(), job.op.name(), job.event_tick, 48'(y));
       inc = digital() ? y : 0;
       tod.load(inc, inc + sext(longint'(rw[RegSlewRate]), SlewW));
+      rw = live;
+      done.push_back(job);
+      job_running = 0;
+    endfunction
+
+    function void servo_tick(bit load, longint word, output string problem);
+      bit ends;
+      problem = "";
+
+      // a commit replaces a waiting commit of the same value only
+      while (commit_tick.size() > 0 && commit_tick[0] <= now) begin
+        if (commit_a[0]) begin
+          pending_a = 1;
+          pending_a_value = commit_value[0];
+        end else begin
+          pending_d = 1;
+          pending_d_value = commit_value[0];
+        end
+        void'(commit_a.pop_front());
+        void'(commit_value.pop_front());
+        void'(commit_tick.pop_front());
+      end
+
+      // a tick without learning cuts the window and the slope chain
+      if (!servo_learning()) begin
+        learn_slots = 0;
+        learn_sum = 0;
+        slope_chain = 0;
+        learn_cut = 1;
+      end
+      ends = job_running && job.load == now;
+      if (ends) finish_job(word, problem);
+      if (load && !ends) problem = "freq_load_o high where the model ends no routine";
+      if (!load && ends)
+        problem = $sformatf("freq_load_o low where the model ends the %s routine (%s, event tick %0d, grant %0d)",
+                            job.kind.name(), job.op.name(), job.event_tick, job.grant);
     endfunction
 
     function void tick(longint tick_number, bit level_in, bit load, longint word, output string problem);
@@ -1131,10 +1582,14 @@ package kfl_gnss_ctl_model_pkg;
       tod.update();
       front_tick(level_in);
       push_view();
-      if (load) load_tick(word, problem);
+      servo_tick(load, word, problem);
       slew_commands();
       outlier_arrivals();
-      if (routines.size() == 0) servo_idle();
+      if (!event_waits()) change_count = 0;
+      take_shown();
+      take_busy(0);
+      if (!job_running) servo_idle();
+      queue_depth();
       apply_raises();
     endfunction
 
@@ -1187,24 +1642,26 @@ package kfl_gnss_ctl_model_pkg;
       case (kind)
         AccRw: begin
           merged = merge_lanes(rw[addr], data, strb) & map[index[addr]].mask;
-          if (addr == RegCtrl && merged[CtrlEn] != rw[RegCtrl][CtrlEn]) en_change = 1;
           rw[addr] = merged;
           if (addr == RegTps) tod.tps = longint'(merged);
           if (addr == RegPpsWidth) tod.width = longint'(merged);
         end
         AccLearn: begin
           case (addr)
-            RegALo: a_stage = merge_lanes(32'(a_value), data, strb);
-            RegDLo: d_stage = merge_lanes(32'(d_value), data, strb);
+            RegALo: a_stage = merge_lanes(32'(shown.a), data, strb);
+            RegDLo: d_stage = merge_lanes(32'(shown.d), data, strb);
+            // the register file shows the commit in a + 1 and the servo holds it from a + 2
             RegAHi: begin
-              merged = merge_lanes(32'(a_value >>> 32), data, strb);
-              a_value = sext((longint'(merged[15:0]) << 32) | longint'(a_stage), YW);
-              win_count++;
+              merged = merge_lanes(32'(shown.a >>> 32), data, strb);
+              commit_tick.push_back(now + 2);
+              commit_a.push_back(1);
+              commit_value.push_back(sext((longint'(merged[15:0]) << 32) | longint'(a_stage), YW));
             end
             RegDHi: begin
-              merged = merge_lanes(32'(d_value >>> 32), data, strb);
-              d_value = sext((longint'(merged[15:0]) << 32) | longint'(d_stage), DriftW);
-              learned = 1;
+              merged = merge_lanes(32'(shown.d >>> 32), data, strb);
+              commit_tick.push_back(now + 2);
+              commit_a.push_back(0);
+              commit_value.push_back(sext((longint'(merged[15:0]) << 32) | longint'(d_stage), DriftW));
             end
             default: ;
           endcase
@@ -1263,14 +1720,16 @@ package kfl_gnss_ctl_model_pkg;
     function bit [31:0] status_word();
       bit [31:0] word;
       word = 0;
-      word[1:0] = mode;
-      word[StatLocked] = locked;
+      word[1:0] = shown.mode;
+      word[StatLocked] = shown.locked;
+      word[StatClamp] = shown.clamp;
       word[StatLos] = view().los;
       word[StatQerrFresh] = qerr_shown[QerrFreshBit];
       word[StatRefValid] = view().ref_valid;
       word[StatSlewActive] = slew_busy();
+      word[StatBusy] = busy_history[2];
       word[StatLearning] = learning();
-      word[StatLearned] = learned;
+      word[StatLearned] = shown.learned;
       return word;
     endfunction
 
@@ -1278,12 +1737,16 @@ package kfl_gnss_ctl_model_pkg;
       bit [31:0] mask;
       mask = 32'h3;
       mask[StatLocked] = 1;
+      mask[StatClamp] = 1;
       mask[StatLos] = 1;
       mask[StatQerrFresh] = 1;
       mask[StatRefValid] = 1;
       mask[StatSlewActive] = 1;
       mask[StatLearning] = 1;
       mask[StatLearned] = 1;
+      mask[StatReserved] = 1;
+      mask[StatBusy] = busy_known();
+      if (mask[StatBusy]) busy_compared[busy_history[2]]++;
       return mask;
     endfunction
 
@@ -1304,9 +1767,9 @@ package kfl_gnss_ctl_model_pkg;
         AccCount: value = 32'(counters[(addr - RegGlitchCnt) / 4]);
         AccLearn: begin
           case (addr)
-            RegALo: value = 32'(a_value);
+            RegALo: value = 32'(shown.a);
             RegAHi: value = a_hi_snap;
-            RegDLo: value = 32'(d_value);
+            RegDLo: value = 32'(shown.d);
             default: value = d_hi_snap;
           endcase
         end
@@ -1325,16 +1788,9 @@ package kfl_gnss_ctl_model_pkg;
             RegTecLo: value = 32'(te_c_read);
             RegTecHi: value = tec_hi_snap;
             RegSlot: value = 32'(view().slot_read);
-            RegWinCount: value = 32'(win_count);
-            RegYLo: begin
-              value = 32'(y);
-              if (!y_known || mode != GM_OFF) mask = 0;
-            end
-            RegYHi: begin
-              wide = y >>> 32;
-              value = 32'(wide);
-              if (!y_known || mode != GM_OFF) mask = 0;
-            end
+            RegWinCount: value = 32'(shown.win_count);
+            RegYLo: value = 32'(shown.y);
+            RegYHi: value = y_hi_snap;
             default: mask = 0;
           endcase
         end
@@ -1351,16 +1807,20 @@ package kfl_gnss_ctl_model_pkg;
         te_hi_snap = 32'(wide);
       end
       if (addr == RegALo) begin
-        wide = a_value >>> 32;
+        wide = shown.a >>> 32;
         a_hi_snap = 32'(wide);
       end
       if (addr == RegDLo) begin
-        wide = d_value >>> 32;
+        wide = shown.d >>> 32;
         d_hi_snap = 32'(wide);
       end
       if (addr == RegTecLo) begin
         wide = te_c_read >>> 32;
         tec_hi_snap = 32'(wide);
+      end
+      if (addr == RegYLo) begin
+        wide = shown.y >>> 32;
+        y_hi_snap = 32'(wide);
       end
     endfunction
 

@@ -199,6 +199,7 @@ module tb_gnss_ctl;
     end else if (model.running && rst_n === 1'b1) begin
       model.tick(t, level_before, freq_load === 1'b1, sext(longint'(freq_word), YW), problem);
       if (problem != "") fail(problem);
+      while (model.alarms.size() > 0) fail(model.alarms.pop_front());
       if (freq_load === 1'b1) begin
         load_count++;
         last_load_tick = t;
@@ -350,9 +351,9 @@ module tb_gnss_ctl;
   task automatic wait_routines(longint limit);
     longint start;
     start = now_tick();
-    while (model.routines.size() > 0) begin
+    while (model.busy()) begin
       if (now_tick() - start > limit) begin
-        fail($sformatf("%0d routines still waiting after %0d ticks", model.routines.size(), limit));
+        fail($sformatf("%0d events still waiting after %0d ticks", model.routines.size(), limit));
         break;
       end
       @(negedge clk);
@@ -1938,7 +1939,7 @@ module tb_gnss_ctl;
         at_tick(detect + model.min_high() - 1 + 12);
         #(Period / 3);
         if (pps !== 1'b1) fail("testbench: pps_o low when the reset falls");
-        if (model.routines.size() == 0) fail("testbench: no routine under way when the reset falls");
+        if (!model.busy()) fail("testbench: no routine under way when the reset falls");
         rst_n = 1'b0;
         model.running = 0;
         release_tick = -1;
@@ -2073,6 +2074,929 @@ module tb_gnss_ctl;
     latency_mode("track", PulseTrackLatency, CloseTrackLatency);
   endtask
 
+  // event routines that the model ended from index from on, whose load ticks freq_load_o matched tick by
+  // tick: in event order and within the bounds
+  task automatic check_routines(int from, string what, output longint worst_grant, output longint worst_load);
+    routine_t routine;
+    routine_t previous;
+    longint grant_bound;
+    longint load_bound;
+    longint busy_until;
+    bit have;
+    worst_grant = 0;
+    worst_load = 0;
+    have = 0;
+    busy_until = -1;
+    for (int k = 0; k < from; k++) if (model.done[k].kind != RoutineLoad) busy_until = model.done[k].load;
+    for (int k = from; k < model.done.size(); k++) begin
+      routine = model.done[k];
+      if (routine.kind == RoutineLoad) continue;
+      if (routine.grant - routine.event_tick > worst_grant) worst_grant = routine.grant - routine.event_tick;
+      if (routine.load - routine.event_tick > worst_load) worst_load = routine.load - routine.event_tick;
+      grant_bound = routine.kind == RoutineClose ? CloseGrantBound : GrantBound;
+      load_bound = routine.kind == RoutineClose ? CloseLoadBound : LoadBound;
+
+      // a pulse with no event routine ahead of it unfinished in its event tick
+      if (routine.kind == RoutinePulse && busy_until <= routine.event_tick) grant_bound = LoneGrantBound;
+      if (routine.grant - routine.event_tick > grant_bound)
+        fail($sformatf("%s: %s of event tick %0d granted in %0d, over the bound of %0d ticks", what,
+                       routine.kind.name(), routine.event_tick, routine.grant, grant_bound));
+      if (routine.load - routine.event_tick > load_bound)
+        fail($sformatf("%s: %s of event tick %0d loads in %0d, over the bound of %0d ticks", what,
+                       routine.kind.name(), routine.event_tick, routine.load, load_bound));
+      if (have && (routine.event_tick < previous.event_tick ||
+                   (routine.event_tick == previous.event_tick && routine.kind == RoutineClose)))
+        fail($sformatf("%s: %s of event tick %0d ran after the %s of event tick %0d", what, routine.kind.name(),
+                       routine.event_tick, previous.kind.name(), previous.event_tick));
+      previous = routine;
+      busy_until = routine.load;
+      have = 1;
+    end
+  endtask
+
+  // one routine for every accepted pulse and every close since reset, none left waiting
+  task automatic check_no_loss(string what);
+    longint accepted;
+    longint pulse_routines;
+    longint close_routines;
+    accepted = 0;
+    pulse_routines = 0;
+    close_routines = 0;
+    foreach (model.pulses[k]) if (model.pulses[k].accepted) accepted++;
+    foreach (model.done[k]) begin
+      if (model.done[k].kind == RoutinePulse) pulse_routines++;
+      if (model.done[k].kind == RoutineClose) close_routines++;
+    end
+    if (model.busy()) fail($sformatf("%s: %0d events still waiting", what, model.routines.size()));
+    foreach (model.lost[k])
+      fail($sformatf("%s: the pulse of event tick %0d (slot %0d) was overwritten in its queue and ran no routine",
+                     what, model.lost[k].event_tick, model.lost[k].slot));
+    if (pulse_routines + longint'(model.lost.size()) != accepted)
+      fail($sformatf("%s: %0d pulse routines and %0d lost for %0d accepted pulses", what, pulse_routines,
+                     model.lost.size(), accepted));
+    if (close_routines != longint'(model.closes.size()))
+      fail($sformatf("%s: %0d close routines for %0d closes", what, close_routines, model.closes.size()));
+    expect_counter(CntPulses, accepted, what);
+  endtask
+
+  // pulses of slots N and N + 1 qualified around the close of N, with a learned-value write
+  // whose change falls in the tick after the first pulse event when held is set
+  task automatic neighbour_pair(longint ahead, longint spacing, longint width, bit held);
+    longint close_tick;
+    longint first;
+    longint slot;
+    int from;
+    wait_close();
+    wait_routines(1000);
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    close_tick = next_close_tick();
+    first = close_tick - ahead;
+    from = model.done.size();
+    pulse_detected_at(first - width + 1, width);
+    pulse_detected_at(first + spacing - width + 1, width);
+    if (held) wr_at(first + model.lat.front_event - 1, RegAHi, 32'(spacing * 16 + ahead));
+
+    // te_c and y of the first pulse, read before the second one's routine ends
+    while (model.done.size() == from) begin
+      @(negedge clk);
+      #1;
+    end
+    rd_only(RegTecLo);
+    rd_only(RegTecHi);
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    rd_only(RegStatus);
+    wait_routines(1000);
+    read_pulse_regs();
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+
+    if (model.done.size() < from + 3 || model.done[from].kind != RoutinePulse || model.done[from].slot != slot ||
+        model.done[from+1].kind != RoutineClose || model.done[from+1].slot != slot ||
+        model.done[from+2].kind != RoutinePulse || model.done[from+2].slot != ((slot + 1) & 64'hFFFF_FFFF))
+      fail($sformatf("pulses %0d ticks apart, %0d ahead of the close%s: not pulse, close, pulse of slots %0d and %0d",
+                     spacing, ahead, held ? ", held" : "", slot, slot + 1));
+    if (verbose && model.done.size() >= from + 3)
+      for (int k = from; k < from + 3; k++)
+        $display("pair %0d/%0d%s: %s %s event %0d grant %0d load %0d", spacing, ahead, held ? " held" : "",
+                 model.done[k].kind.name(), model.done[k].op.name(), model.done[k].event_tick, model.done[k].grant,
+                 model.done[k].load);
+  endtask
+
+  task automatic neighbours(bit acquire);
+    longint widths[3];
+    longint pairs;
+    longint worst_grant;
+    longint worst_load;
+    int from;
+    watchdog_ticks = 2_500_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h5678_9ABC);
+    wr(RegYBiasHi, 32'h0000_1234);
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer));
+    if (acquire) begin
+      // every pulse that follows a filled slot makes a frequency step, and ACQUIRE never ends
+      wr(RegFreq, 32'd200 << FreqCntLsb);
+      wr(RegKf, (32'd4 << GainShiftLsb) | 32'd3);
+      wr(RegYMaxLo, 32'hFFFF_FFFF);
+      wr(RegYMaxHi, 32'h0000_7FFF);
+      wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn));
+      wait_ticks(8);
+    end
+    expect_mode(acquire ? GM_ACQUIRE : GM_OFF, "before the pulse pairs");
+    from = model.done.size();
+    pairs = 0;
+
+    // MIN_HIGH 0 acts as 1, and with 1 two qualifications are two ticks apart at least
+    widths = '{0, 1, 3};
+    foreach (widths[w]) begin
+      longint width;
+      width = widths[w] == 0 ? 1 : widths[w];
+      wr(RegPulseCfg, (32'd15 << LosSlotsLsb) | 32'(widths[w]));
+      for (longint spacing = width + 1; spacing <= (widths[w] == 0 ? 2 : width + 5); spacing++) begin
+        for (longint ahead = 1; ahead <= spacing; ahead++) begin
+          neighbour_pair(ahead, spacing, width, 1'b0);
+          pairs++;
+          if (ahead <= 2) begin
+            neighbour_pair(ahead, spacing, width, 1'b1);
+            pairs++;
+          end
+        end
+      end
+    end
+    expect_mode(acquire ? GM_ACQUIRE : GM_OFF, "after the pulse pairs");
+    check_routines(from, "pulse pairs", worst_grant, worst_load);
+    check_no_loss("pulse pairs");
+    read_all();
+    $display("METRIC pairs=%0d worst_event_to_grant=%0d worst_event_to_load=%0d", pairs, worst_grant, worst_load);
+  endtask
+
+  // back-to-back writes, two ticks each, cycling through a list
+  task automatic write_burst(bit [11:0] addrs[$], bit [31:0] words[$], longint count);
+    int index;
+    @(posedge clk);
+    for (longint k = 0; k < count; k++) begin
+      index = int'(k % longint'(addrs.size()));
+      apb.psel <= 1'b1;
+      apb.penable <= 1'b0;
+      apb.pwrite <= 1'b1;
+      apb.paddr <= addrs[index];
+      apb.pwdata <= words[index];
+      apb.pstrb <= 4'hF;
+      apb.pprot <= '0;
+      @(posedge clk);
+      apb.penable <= 1'b1;
+      @(posedge clk);
+    end
+    apb.idle();
+  endtask
+
+  // pulses in eight slots from the next close on: mid-slot, and two pairs around a close twelve ticks
+  // apart, more than a pulse can be held back by a load and four changes
+  task automatic storm_pulses(output longint first_close);
+    longint tps;
+    wait_close();
+    wait_routines(1000);
+    first_close = next_close_tick();
+    tps = model.tps();
+    pulse_detected_at(first_close - tps / 2 + 11, 1);
+    pulse_detected_at(first_close + tps - 5, 1);
+    pulse_detected_at(first_close + tps + 7, 1);
+    pulse_detected_at(first_close + 3 * tps - tps / 2 + 5, 1);
+    pulse_detected_at(first_close + 4 * tps - 1, 1);
+    pulse_detected_at(first_close + 4 * tps + 11, 1);
+    pulse_detected_at(first_close + 6 * tps - tps / 2 + 29, 1);
+    pulse_detected_at(first_close + 7 * tps - tps / 2 + 3, 1);
+  endtask
+
+  // writes at the fastest APB rate while pulses and closes arrive
+  task automatic holdoff(string kind);
+    bit [11:0] addrs[$];
+    bit [31:0] words[$];
+    bit [31:0] base;
+    longint first_close;
+    longint start;
+    longint count;
+    longint worst_grant;
+    longint worst_load;
+    longint changes_before;
+    longint holds_before;
+    longint offset;
+    int from;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0BAD_F00D);
+    wr(RegYBiasHi, 32'h0000_0321);
+    base = (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn);
+    if (kind == "ctrl") begin
+      setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b1);
+      for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+      rd_only(RegStatus);
+      if (!model.locked || model.mode != GM_TRACK) fail("testbench: not locked in TRACK ahead the writes");
+      base = model.rw[RegCtrl] & ~(32'd1 << CtrlHoldEn);
+      wr(RegALo, 32'h3456_789A);
+      wr(RegDLo, 32'h0001_0000);
+    end else begin
+      wr(RegFreq, 32'd200 << FreqCntLsb);
+      wr(RegKf, (32'd4 << GainShiftLsb) | 32'd3);
+      wr(RegYMaxLo, 32'hFFFF_FFFF);
+      wr(RegYMaxHi, 32'h0000_7FFF);
+      wr(RegCtrl, base);
+      wait_ticks(8);
+    end
+
+    // the list: EN alone, EN with learned-value commits, or HOLD_EN and GNSS_OK with them
+    case (kind)
+      "en": begin
+        addrs = '{RegCtrl, RegCtrl};
+        words = '{base & ~32'd1, base};
+      end
+      "en_learned": begin
+        addrs = '{RegCtrl, RegAHi, RegCtrl, RegAHi};
+        words = '{base & ~32'd1, 32'h0000_0012, base, 32'h0000_0034};
+      end
+      default: begin
+        addrs = '{RegCtrl, RegAHi, RegCtrl, RegAHi, RegCtrl, RegAHi, RegCtrl, RegAHi};
+        words = '{base | (32'd1 << CtrlHoldEn), 32'h0000_0012, base & ~(32'd1 << CtrlGnssOk), 32'h0000_0034,
+                  (base | (32'd1 << CtrlHoldEn)) & ~(32'd1 << CtrlGnssOk), 32'h0000_0056, base, 32'h0000_0078};
+      end
+    endcase
+
+    storm_pulses(first_close);
+    start = first_close - model.tps() / 2 - 300;
+    if ($value$plusargs("STORM_OFFSET=%d", offset)) start += offset;
+    count = (4 * model.tps() + 300) / 2;
+    count -= count % longint'(addrs.size());
+    from = model.done.size();
+    changes_before = model.changes_made;
+    holds_before = model.limit_holds;
+    at_tick(start);
+    write_burst(addrs, words, count);
+
+    // the second half with d in place of a
+    if (kind != "en") begin
+      foreach (addrs[k]) if (addrs[k] == RegAHi) addrs[k] = RegDHi;
+      foreach (words[k]) if (addrs[k] == RegDHi) words[k] = 32'(k);
+    end
+    write_burst(addrs, words, count);
+    wait_routines(2000);
+    wait_ticks(20);
+
+    check_routines(from, $sformatf("writes of %s", kind), worst_grant, worst_load);
+    check_no_loss($sformatf("writes of %s", kind));
+    read_all();
+    $display("METRIC %s_writes=%0d changes=%0d change_limit_holds=%0d worst_event_to_grant=%0d worst_event_to_load=%0d",
+             kind, 2 * count, model.changes_made - changes_before, model.limit_holds - holds_before, worst_grant,
+             worst_load);
+  endtask
+
+  // five changes due behind a TRACK routine with its slot's close queued: two learned-value commits,
+  // the holdover entry, a third commit and EN cleared; the fifth waits for the close routine
+  task automatic test_change_limit();
+    bit [31:0] ctrl_run;
+    longint detect;
+    longint qualify;
+    longint load_tick;
+    int from;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 1, 15);
+    setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b1);
+    for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+    if (!model.locked || model.mode != GM_TRACK) fail("testbench: not locked in TRACK");
+    ctrl_run = model.rw[RegCtrl];
+    wr(RegALo, 32'h0000_1000);
+    wr(RegDLo, 32'h0000_0100);
+
+    // the pulse routine ends in t = q + 43, the close event is c + 3 = q + 23
+    wait_close();
+    wait_routines(1000);
+    detect = next_close_tick() - 20;
+    qualify = detect;
+    load_tick = qualify + model.lat.front_event + 1 + grant_to_load(OpTrack);
+    from = model.done.size();
+    pulse_detected_at(detect, 1);
+    at_tick(load_tick - 7);
+    write_burst('{RegAHi, RegCtrl, RegAHi, RegDHi, RegCtrl},
+                '{32'h0000_0001, ctrl_run & ~(32'd1 << CtrlGnssOk), 32'h0000_0002, 32'h0000_0000,
+                  ctrl_run & ~(32'd1 << CtrlGnssOk) & ~(32'd1 << CtrlEn)}, 5);
+    wait_routines(1000);
+    wait_ticks(10);
+
+    if (model.done.size() < from + 2 || model.done[from].load != load_tick || model.done[from+1].kind != RoutineClose)
+      fail("testbench: the pulse routine and its close did not run as planned");
+    else if (model.done[from+1].grant != load_tick + 4 || model.done[from+1].op != OpHold)
+      fail($sformatf("testbench: the close is granted in %0d as %s, expected %0d as a HOLD routine",
+                     model.done[from+1].grant, model.done[from+1].op.name(), load_tick + 4));
+    expect_mode(GM_OFF, "EN cleared behind the close");
+    rd_only(RegALo);
+    rd_only(RegAHi);
+    rd_only(RegDLo);
+    rd_only(RegDHi);
+    rd_only(RegWinCount);
+    read_pulse_regs();
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    $display("METRIC change_limit_holds=%0d", model.limit_holds);
+  endtask
+
+  // EN cleared and set again before the queued load is granted: the change back to ACQUIRE does not
+  // drop the load, which then runs in ACQUIRE
+  task automatic test_load_after_enable();
+    bit [31:0] ctrl_run;
+    longint close_load;
+    int from;
+    watchdog_ticks = 100_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0000_0999);
+    ctrl_run = (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn);
+    wr(RegCtrl, ctrl_run);
+    wait_close();
+    wait_routines(1000);
+
+    // the close routine of ACQUIRE loads in c + 14: OFF then, a commit, and ACQUIRE again
+    close_load = next_close_tick() + model.lat.front_event + 1 + grant_to_load(OpAdvance);
+    from = model.done.size();
+    at_tick(close_load - 5);
+    write_burst('{RegCtrl, RegAHi, RegCtrl}, '{ctrl_run & ~32'd1, 32'h0000_0001, ctrl_run}, 3);
+    wait_routines(1000);
+    wait_ticks(10);
+    if (model.done.size() != from + 2 || model.done[from+1].kind != RoutineLoad ||
+        model.done[from+1].grant != close_load + 3 || model.done[from+1].mode != GM_ACQUIRE)
+      fail("testbench: the queued load is not granted in ACQUIRE three ticks after the close routine");
+    expect_mode(GM_ACQUIRE, "EN set again");
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    rd_only(RegALo);
+  endtask
+
+  // a commit of d while a commit of a waits behind a routine: both are held and one change in the
+  // routine's load tick applies them
+  task automatic test_learned_replace();
+    bit [31:0] data;
+    longint detect;
+    longint load_tick;
+    watchdog_ticks = 100_000;
+    setup_basic(8192, 1, 15);
+    wait_close();
+    wait_routines(1000);
+    detect = model.now + 100;
+    load_tick = detect + model.lat.front_event + 1 + grant_to_load(OpMeas);
+    pulse_detected_at(detect, 1);
+    wr(RegALo, 32'h0000_7777);
+    wr(RegDLo, 32'h0000_3333);
+    wr_at(load_tick - 20, RegAHi, 32'h0000_0005);
+    wr_at(load_tick - 10, RegDHi, 32'h0000_0006);
+
+    // the change is made in the load tick and shows from the tick after
+    at_tick(load_tick - 2);
+    rd(RegALo, data);
+    if (data !== 32'h0) fail($sformatf("A_LO 0x%08h in the load tick, expected the old a", data));
+    rd(RegDLo, data);
+    if (data !== 32'h0000_3333) fail($sformatf("D_LO 0x%08h after the load tick, expected the new d", data));
+    wait_routines(1000);
+    wait_ticks(10);
+    rd(RegALo, data);
+    if (data !== 32'h0000_7777) fail($sformatf("A_LO 0x%08h, expected 0x00007777", data));
+    rd(RegAHi, data);
+    if (data !== 32'h0000_0005) fail($sformatf("A_HI 0x%08h, expected 0x00000005", data));
+    rd(RegDLo, data);
+    if (data !== 32'h0000_3333) fail($sformatf("D_LO 0x%08h, expected 0x00003333", data));
+    rd(RegDHi, data);
+    if (data !== 32'h0000_0006) fail($sformatf("D_HI 0x%08h, expected 0x00000006", data));
+    rd(RegWinCount, data);
+    if (data !== 32'd1) fail($sformatf("WIN_COUNT %0d, expected 1 for the write of a", data));
+    rd(RegStatus, data);
+    if (data[StatLearned] !== 1'b1) fail("STATUS.LEARNED 0 after the write of d");
+    rd(RegIrqRaw, data);
+    if (data[IrqLearned] !== 1'b0) fail("IRQ_RAW.LEARNED set by a software write of d");
+  endtask
+
+  // commits of a, d, a and d while a routine runs: each later write replaces the waiting write of its own
+  // value only, and the one change in the load tick applies the last a and the last d and counts one window
+  task automatic test_learned_same();
+    bit [31:0] data;
+    longint detect;
+    longint load_tick;
+    watchdog_ticks = 100_000;
+    setup_basic(8192, 1, 15);
+    wait_close();
+    wait_routines(1000);
+    detect = model.now + 100;
+    load_tick = detect + model.lat.front_event + 1 + grant_to_load(OpMeas);
+    pulse_detected_at(detect, 1);
+    wr(RegALo, 32'h0000_0A01);
+    wr(RegDLo, 32'h0000_0D01);
+    wr_at(load_tick - 28, RegAHi, 32'h0000_0011);
+    wr(RegDHi, 32'h0000_0022);
+    wr(RegALo, 32'h0000_0A02);
+    wr(RegAHi, 32'h0000_0033);
+    wr(RegDLo, 32'h0000_0D02);
+    wr(RegDHi, 32'h0000_0044);
+    if (now_tick() + 2 >= load_tick) fail("testbench: the writes ran into the load tick");
+    wait_routines(1000);
+    wait_ticks(10);
+    rd(RegALo, data);
+    if (data !== 32'h0000_0A02) fail($sformatf("A_LO 0x%08h, expected the later write 0x00000A02", data));
+    rd(RegAHi, data);
+    if (data !== 32'h0000_0033) fail($sformatf("A_HI 0x%08h, expected the later write 0x00000033", data));
+    rd(RegDLo, data);
+    if (data !== 32'h0000_0D02) fail($sformatf("D_LO 0x%08h, expected the later write 0x00000D02", data));
+    rd(RegDHi, data);
+    if (data !== 32'h0000_0044) fail($sformatf("D_HI 0x%08h, expected the later write 0x00000044", data));
+    rd(RegWinCount, data);
+    if (data !== 32'd1) fail($sformatf("WIN_COUNT %0d, expected 1 for one change", data));
+    if (model.changes_made != 1) fail($sformatf("testbench: the model made %0d changes, expected 1", model.changes_made));
+    rd_only(RegStatus);
+  endtask
+
+  // te_c pushed past either end of the clamp by DELAY, in OFF and in locked TRACK, where i holds
+  task automatic test_clamp_status();
+    bit [31:0] data;
+    bit [31:0] delays[4];
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 1, 15);
+    delays = '{32'h0080_0000, 32'h0, 32'h007F_FFFF, 32'h0000_0100};
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b0);
+        for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+        if (!model.locked || model.mode != GM_TRACK) fail("testbench: not locked in TRACK");
+      end
+      foreach (delays[k]) begin
+        wr(RegDelay, delays[k]);
+        pulse_in_next_slot(k == 2 ? -256 * 10 : 256 * 10);
+        rd(RegStatus, data);
+        if (data[StatClamp] !== (k == 0 || k == 2))
+          fail($sformatf("STATUS 0x%08h with DELAY 0x%06h, CLAMP expected %0d", data, delays[k], k == 0 || k == 2));
+        rd_only(RegTecLo);
+        rd_only(RegTecHi);
+        rd_only(RegYLo);
+        rd_only(RegYHi);
+      end
+    end
+  endtask
+
+  // neighbouring-slot pulses three ticks apart with a LOAD granted in the first pulse's event tick,
+  // after EN was cleared in ACQUIRE
+  task automatic test_pair_behind_load();
+    bit [31:0] data;
+    longint close_tick;
+    longint first;
+    longint event_tick;
+    longint slot;
+    longint worst_grant;
+    longint worst_load;
+    longint expected[4];
+    int from;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0000_0AAA);
+    wr(RegFreq, 32'd200 << FreqCntLsb);
+    wr(RegYMaxLo, 32'hFFFF_FFFF);
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn));
+    pulse_in_next_slot(256 * 40);
+    wait_close();
+    wait_routines(1000);
+    close_tick = next_close_tick();
+    first = close_tick - 1;
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    from = model.done.size();
+    pulse_detected_at(first, 1);
+    pulse_detected_at(first + 3, 1);
+
+    // the change to OFF in the tick before the first pulse event, so the LOAD is granted in it
+    wr_at(first + model.lat.front_event - 2, RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer));
+
+    // te_c between the LOAD and the close's routine in the model, for the report
+    rd_at(first + model.lat.front_event + grant_to_load(OpLoad) + grant_to_load(OpMeas) + 2, RegTecLo, data);
+    $display("TEC_LO 0x%08h %0d ticks after the first pulse event", data,
+             grant_to_load(OpLoad) + grant_to_load(OpMeas) + 2);
+    wait_routines(1000);
+    wait_ticks(10);
+    expect_mode(GM_OFF, "EN cleared ahead of a pulse pair");
+    read_pulse_regs();
+    rd_only(RegYLo);
+
+    // LOAD in the first event tick, then pulse N, close N as the load of OFF and pulse N + 1, each
+    // granted in the load tick of the one before
+    event_tick = first + model.lat.front_event;
+    expected[0] = event_tick + grant_to_load(OpLoad);
+    expected[1] = expected[0] + grant_to_load(OpMeas);
+    expected[2] = expected[1] + grant_to_load(OpLoad);
+    expected[3] = expected[2] + grant_to_load(OpMeas);
+    if (model.done.size() != from + 4) fail($sformatf("%0d routines, expected 4", model.done.size() - from));
+    else begin
+      if (model.done[from].kind != RoutineLoad || model.done[from+1].kind != RoutinePulse ||
+          model.done[from+1].slot != slot || model.done[from+2].kind != RoutineClose ||
+          model.done[from+2].slot != slot || model.done[from+3].kind != RoutinePulse ||
+          model.done[from+3].slot != ((slot + 1) & 64'hFFFF_FFFF))
+        fail($sformatf("routines not in the order LOAD, pulse %0d, close %0d, pulse %0d", slot, slot, slot + 1));
+      for (int k = 0; k < 4; k++)
+        if (model.done[from+k].load != expected[k])
+          fail($sformatf("routine %0d of the pair loads in %0d, expected %0d", k, model.done[from+k].load,
+                         expected[k]));
+    end
+    check_routines(from, "pulse pair behind a LOAD", worst_grant, worst_load);
+    check_no_loss("pulse pair behind a LOAD");
+    $display("METRIC lost_pulses=%0d worst_event_to_grant=%0d worst_event_to_load=%0d", model.lost.size(),
+             worst_grant, worst_load);
+  endtask
+
+  // locked TRACK with learning, stopped where the next close ends a window with the slope chain intact
+  task automatic learn_to_window_end();
+    for (int k = 0; k < 4; k++) begin
+      if (model.mode == GM_TRACK && model.locked) break;
+      pulse_in_next_slot(256 * 10);
+    end
+    if (!model.locked || model.mode != GM_TRACK) fail("testbench: not locked in TRACK");
+    // a pulse in every slot but the last moves i, so the slopes are not 0
+    for (int k = 0; k < 16; k++) begin
+      longint detect;
+      wait_close();
+      wait_routines(1000);
+      if (model.slope_chain && model.learn_slots == 3 && model.servo_learning()) break;
+      wait_ticks(4);
+      pulse_te(256 * (10 + 7 * (longint'(k) % 5)), 16, detect);
+      at_tick(detect + 20);
+      wait_routines(1000);
+    end
+    if (!model.slope_chain || model.learn_slots != 3) fail("testbench: no window end with its slope chain ahead");
+  endtask
+
+  // pulses of slots N and N + 1 two ticks apart around a close that ends a learning window, so pulse
+  // N + 1 waits behind a TRACK and a WINDOW routine, then the same with EN cleared in the window's last
+  // ticks (one change, MEAS) and with EN cleared and set again (two changes, ACQ)
+  task automatic test_pair_window();
+    bit [31:0] ctrl_run;
+    longint close_tick;
+    longint slot;
+    longint expected_grant;
+    longint expected_load;
+    longint worst_grant;
+    longint worst_load;
+    longint run_grant;
+    longint run_load;
+    servo_op_e expected_op;
+    int from;
+    watchdog_ticks = 400_000;
+    setup_basic(8192, 1, 15);
+    setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b0);
+    wr(RegLearn, (32'd1 << 8) | 32'd2);
+    ctrl_run = model.rw[RegCtrl] | (32'd1 << CtrlLearnEn);
+    wr(RegCtrl, ctrl_run);
+    worst_grant = 0;
+    worst_load = 0;
+
+    for (int variant = 0; variant < 3; variant++) begin
+      if (variant > 0) wr(RegCtrl, ctrl_run);
+      learn_to_window_end();
+      close_tick = next_close_tick();
+      slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+      from = model.done.size();
+      pulse_detected_at(close_tick - 2, 1);
+      pulse_detected_at(close_tick, 1);
+
+      // the window routine loads in c + 76, where EN reads 0, and EN reads 1 from the tick after
+      at_tick(close_tick + 8);
+      if (variant > 0) begin
+        at_tick(close_tick + 72);
+        if (variant == 1) write_burst('{RegCtrl}, '{ctrl_run & ~32'd1}, 1);
+        else write_burst('{RegCtrl, RegCtrl}, '{ctrl_run & ~32'd1, ctrl_run}, 2);
+      end
+      wait_routines(1000);
+      wait_ticks(10);
+
+      expected_grant = close_tick - 2 + model.lat.front_event + 1 + grant_to_load(OpTrack) + grant_to_load(OpWindow) +
+                       longint'(variant);
+      expected_op = variant == 0 ? OpTrack : (variant == 1 ? OpMeas : OpAcq);
+      expected_load = expected_grant + grant_to_load(expected_op);
+      if (model.done.size() != from + 3 || model.done[from].kind != RoutinePulse || model.done[from].slot != slot ||
+          model.done[from+1].kind != RoutineClose || model.done[from+1].op != OpWindow ||
+          model.done[from+2].kind != RoutinePulse || model.done[from+2].slot != ((slot + 1) & 64'hFFFF_FFFF))
+        fail($sformatf("variant %0d: not pulse %0d, window close %0d, pulse %0d", variant, slot, slot, slot + 1));
+      if (verbose)
+        for (int k = from; k < model.done.size(); k++)
+          $display("window pair %0d: %s %s slot %0d event %0d grant %0d load %0d", variant, model.done[k].kind.name(),
+                   model.done[k].op.name(), model.done[k].slot, model.done[k].event_tick, model.done[k].grant,
+                   model.done[k].load);
+      else if (model.done[from+2].grant != expected_grant || model.done[from+2].load != expected_load ||
+               model.done[from+2].op != expected_op)
+        fail($sformatf("variant %0d: pulse %0d granted in %0d as %s loading in %0d, expected %0d as %s in %0d", variant,
+                       slot + 1, model.done[from+2].grant, model.done[from+2].op.name(), model.done[from+2].load,
+                       expected_grant, expected_op.name(), expected_load));
+      check_routines(from, $sformatf("pair around a window end, variant %0d", variant), run_grant, run_load);
+      if (run_grant > worst_grant) worst_grant = run_grant;
+      if (run_load > worst_load) worst_load = run_load;
+      rd_only(RegALo);
+      rd_only(RegAHi);
+      rd_only(RegDLo);
+      rd_only(RegDHi);
+      rd_only(RegWinCount);
+      read_pulse_regs();
+      rd_only(RegYLo);
+      rd_only(RegYHi);
+    end
+    check_no_loss("pairs around a window end");
+    $display("METRIC worst_event_to_grant=%0d worst_event_to_load=%0d windows=%0d d=%0d", worst_grant, worst_load,
+             model.win_count, model.d_value);
+    if (!model.learned || model.d_value == 0) fail("testbench: no slope other than 0 was learned");
+  endtask
+
+  // a write whose access phase is in tick access, then a read with its access phase gap ticks later
+  task automatic write_read(bit [11:0] write_addr, bit [31:0] write_data, bit [11:0] read_addr, longint gap,
+                            output longint access, output bit [31:0] read_data);
+    at_tick(now_tick());
+    @(posedge clk);
+    apb.psel <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite <= 1'b1;
+    apb.paddr <= write_addr;
+    apb.pwdata <= write_data;
+    apb.pstrb <= 4'hF;
+    apb.pprot <= '0;
+    @(posedge clk);
+    apb.penable <= 1'b1;
+    access = now_tick();
+    for (longint k = 2; k < gap; k++) begin
+      @(posedge clk);
+      apb.psel <= 1'b0;
+      apb.penable <= 1'b0;
+    end
+    @(posedge clk);
+    apb.psel <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite <= 1'b0;
+    apb.paddr <= read_addr;
+    apb.pwdata <= '0;
+    apb.pstrb <= '0;
+    @(posedge clk);
+    apb.penable <= 1'b1;
+    @(negedge clk);
+    read_data = apb.prdata;
+    @(posedge clk);
+    apb.idle();
+  endtask
+
+  // changes between routines with the servo idle, read back in the first tick that shows them and in the
+  // tick before where the bus can reach it
+  task automatic test_change_timing();
+    bit [31:0] data;
+    bit [31:0] ctrl_run;
+    longint access;
+    longint close_tick;
+    longint loads_before;
+    watchdog_ticks = 300_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0000_4321);
+    wait_close();
+    wait_routines(1000);
+
+    // EN set reads ACQUIRE from a + 2, EN cleared reads OFF from a + 2 and loads Y_BIAS in a + 8
+    write_read(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | 32'd1, RegStatus, 2, access, data);
+    if (data[1:0] !== GM_ACQUIRE) fail($sformatf("STATUS 0x%08h two ticks after EN was set, expected ACQUIRE", data));
+    wait_ticks(4);
+    loads_before = model.loads;
+    write_read(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer), RegStatus, 2, access, data);
+    if (data[1:0] !== GM_OFF) fail($sformatf("STATUS 0x%08h two ticks after EN was cleared, expected OFF", data));
+    at_tick(access + 8);
+    if (model.loads != loads_before + 1 || last_load_tick != access + 8 || freq_word !== 48'h4321)
+      fail($sformatf("Y_BIAS not loaded in a + 8 = %0d after EN was cleared (last load %0d, word 0x%012h)",
+                     access + 8, last_load_tick, freq_word));
+
+    // a pulse event in a or a + 1 is granted in a + 2 and its MEAS routine is the load of Y_BIAS in
+    // a + 32, while one in a + 2 comes after a LOAD granted in its event tick
+    for (longint offset = 0; offset < 3; offset++) begin
+      longint clear_access;
+      wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | 32'd1);
+      wait_close();
+      wait_routines(1000);
+      clear_access = model.now + 200;
+      loads_before = model.loads;
+      pulse_detected_at(clear_access + offset - model.lat.front_event, 1);
+      wr_at(clear_access, RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer));
+      wait_routines(1000);
+      if (offset < 2 && (model.loads != loads_before + 1 || model.done[$].kind != RoutinePulse ||
+                         model.done[$].load != clear_access + 32))
+        fail($sformatf("pulse event in a + %0d: not one MEAS load in a + 32", offset));
+      if (offset == 2 && (model.loads != loads_before + 2 || model.done[$-1].kind != RoutineLoad ||
+                          model.done[$-1].load != clear_access + 8 || model.done[$].load != clear_access + 38))
+        fail("pulse event in a + 2: not a LOAD in a + 8 and the MEAS routine in a + 38");
+      if (freq_word !== 48'h4321) fail($sformatf("freq_word_o 0x%012h after EN was cleared", freq_word));
+      rd_only(RegYLo);
+      rd_only(RegStatus);
+    end
+
+    // a commit of a or d reads back from a + 3, not a + 2
+    wr(RegALo, 32'h0000_1111);
+    write_read(RegAHi, 32'h0000_0022, RegALo, 2, access, data);
+    if (data !== 32'h0) fail($sformatf("A_LO 0x%08h in a + 2, expected the old a", data));
+    wr(RegALo, 32'h0000_3333);
+    write_read(RegAHi, 32'h0000_0044, RegALo, 3, access, data);
+    if (data !== 32'h0000_3333) fail($sformatf("A_LO 0x%08h in a + 3, expected the new a", data));
+    wr(RegDLo, 32'h0000_5555);
+    write_read(RegDHi, 32'h0000_0066, RegStatus, 2, access, data);
+    if (data[StatLearned] !== 1'b0) fail("STATUS.LEARNED 1 in a + 2 of the first write of d");
+    wr(RegDLo, 32'h0000_7777);
+    write_read(RegDHi, 32'h0000_0088, RegDLo, 3, access, data);
+    if (data !== 32'h0000_7777) fail($sformatf("D_LO 0x%08h in a + 3, expected the new d", data));
+    rd_only(RegWinCount);
+    rd_only(RegStatus);
+
+    // GNSS_OK cleared in locked TRACK with HOLD_EN reads HOLDOVER from a + 2
+    setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b1);
+    for (longint k = 0; k < 3; k++) pulse_in_next_slot(256 * 10);
+    if (!model.locked || model.mode != GM_TRACK) fail("testbench: not locked in TRACK");
+    ctrl_run = model.rw[RegCtrl];
+    wait_ticks(100);
+    write_read(RegCtrl, ctrl_run & ~(32'd1 << CtrlGnssOk), RegStatus, 2, access, data);
+    if (data[1:0] !== GM_HOLDOVER) fail($sformatf("STATUS 0x%08h in a + 2 of GNSS_OK cleared, expected HOLDOVER", data));
+    wr(RegCtrl, ctrl_run);
+
+    // with LOS_SLOTS at 1 an empty close raises LOS, with TRACK in c + 3 and HOLDOVER from c + 4
+    wr(RegPulseCfg, (32'd1 << LosSlotsLsb) | 32'd1);
+    for (int trial = 0; trial < 2; trial++) begin
+      pulse_in_next_slot(256 * 10);
+      pulse_in_next_slot(256 * 10);
+      if (!model.locked || model.mode != GM_TRACK) fail("testbench: not back in locked TRACK");
+      wait_close();
+      wait_routines(1000);
+      close_tick = next_close_tick();
+      at_tick(close_tick + 1 + longint'(trial));
+      rd(RegStatus, data);
+      if (trial == 0 && (data[1:0] !== GM_TRACK || !data[StatLos]))
+        fail($sformatf("STATUS 0x%08h in c + 3 of the close that raises LOS, expected TRACK with LOS", data));
+      if (trial == 1 && data[1:0] !== GM_HOLDOVER)
+        fail($sformatf("STATUS 0x%08h in c + 4 of the close that raises LOS, expected HOLDOVER", data));
+      wait_routines(1000);
+    end
+    expect_irq(IrqHoldover, 1'b1, "holdover entries");
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+  endtask
+
+  // random pulse pairs around closes with random bursts of writes near them. Without track the writes
+  // toggle EN and commit learned values, in ACQUIRE, where every following pulse makes a frequency step,
+  // and in OFF. With track the loop locks at once and learns over windows of four slots, and the writes
+  // also toggle GNSS_OK and HOLD_EN, which enter HOLDOVER, cut windows and refuse the commits.
+  task automatic test_order_random(bit track);
+    bit [31:0] ctrl_run;
+    bit [11:0] addrs[$];
+    bit [31:0] words[$];
+    longint close_tick;
+    longint ahead;
+    longint spacing;
+    longint start;
+    longint worst_grant;
+    longint worst_load;
+    longint rounds;
+    int writes;
+    bit [31:0] ctrl_now;
+    int kind;
+    longint ops[8];
+    int from;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 150;
+    watchdog_ticks = 100_000 + rounds * 20_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0000_6789);
+    if (track) begin
+      setup_servo(1'b0, 1, 1, 3, 1, 32'h00FF_FFFF, 1'b1);
+      wr(RegLearn, (32'd2 << 8) | 32'd2);
+      ctrl_run = model.rw[RegCtrl] | (32'd1 << CtrlLearnEn);
+    end else begin
+      wr(RegFreq, 32'd200 << FreqCntLsb);
+      wr(RegKf, (32'd4 << GainShiftLsb) | 32'd3);
+      wr(RegYMaxLo, 32'hFFFF_FFFF);
+      wr(RegYMaxHi, 32'h0000_7FFF);
+      ctrl_run = (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | 32'd1;
+    end
+    wr(RegCtrl, ctrl_run);
+    from = model.done.size();
+
+    for (longint round = 0; round < rounds; round++) begin
+      wait_close();
+      wait_routines(1000);
+      close_tick = next_close_tick();
+      ahead = longint'($urandom_range(1, 12));
+      spacing = longint'($urandom_range(2, 14));
+      pulse_detected_at(close_tick - ahead, 1);
+      if ($urandom_range(0, 3) != 0) pulse_detected_at(close_tick - ahead + spacing, 1);
+
+      // one to 40 writes, the first within 60 ticks of the close
+      addrs.delete();
+      words.delete();
+      // with track a round writes nothing, commits only, or toggles one CTRL bit among commits
+      writes = int'($urandom_range(1, 40));
+      kind = track ? int'($urandom_range(0, 4)) : 3;
+      if (kind == 0) writes = 0;
+      ctrl_now = model.rw[RegCtrl];
+      for (int k = 0; k < writes; k++) begin
+        case ($urandom_range(0, 3))
+          0, 1: begin
+            case (kind)
+              1: ctrl_now[CtrlHoldEn] = !ctrl_now[CtrlHoldEn];
+              2: ctrl_now[CtrlGnssOk] = !ctrl_now[CtrlGnssOk];
+              3: ctrl_now[CtrlEn] = !ctrl_now[CtrlEn];
+              default: ;
+            endcase
+            addrs.push_back(RegCtrl);
+            words.push_back(ctrl_now);
+          end
+          2: begin
+            addrs.push_back(RegAHi);
+            words.push_back($urandom_range(0, 255));
+          end
+          default: begin
+            addrs.push_back(RegDHi);
+            words.push_back($urandom_range(0, 255));
+          end
+        endcase
+      end
+      start = close_tick - 20 + longint'($urandom_range(0, 80));
+      at_tick(start);
+      if (writes > 0) write_burst(addrs, words, longint'(addrs.size()));
+      if (now_tick() < close_tick + 20) at_tick(close_tick + 20);
+      wait_routines(1000);
+      if (track || $urandom_range(0, 1) == 1) wr(RegCtrl, ctrl_run);
+      if (round % 10 == 0) begin
+        rd_only(RegALo);
+        rd_only(RegDLo);
+        rd_only(RegWinCount);
+        rd_only(RegStatus);
+        rd_only(RegYLo);
+      end
+    end
+    wait_routines(1000);
+    check_routines(from, "random order rounds", worst_grant, worst_load);
+    check_no_loss("random order rounds");
+    read_all();
+    $display("METRIC rounds=%0d changes=%0d change_limit_holds=%0d worst_event_to_grant=%0d worst_event_to_load=%0d",
+             rounds, model.changes_made, model.limit_holds, worst_grant, worst_load);
+    ops = '{default: 0};
+    foreach (model.done[k]) ops[int'(model.done[k].op)]++;
+    $display("METRIC window_routines=%0d hold_routines=%0d track_routines=%0d acq_routines=%0d holdover_entries=%0d",
+             ops[int'(OpWindow)], ops[int'(OpHold)], ops[int'(OpTrack)], ops[int'(OpAcq)], model.holdover_entries);
+  endtask
+
+  // EN cleared while a routine runs with another queued: the queued routine runs next, in OFF
+  task automatic test_en_off_queued();
+    longint close_tick;
+    longint slot_load;
+    longint expected;
+    int from;
+    watchdog_ticks = 200_000;
+    setup_basic(8192, 1, 15);
+    wr(RegYBiasLo, 32'h0000_5555);
+    wr(RegYBiasHi, 32'h0000_0007);
+    wr(RegFreq, 32'd200 << FreqCntLsb);
+    wr(RegYMaxLo, 32'hFFFF_FFFF);
+    wr(RegYMaxHi, 32'h0000_7FFF);
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn));
+
+    // a close runs with the next slot's pulse queued, and EN is cleared during the close routine
+    pulse_in_next_slot(256 * 40);
+    wait_close();
+    wait_routines(1000);
+    close_tick = next_close_tick();
+    from = model.done.size();
+    pulse_detected_at(close_tick + 2);
+    wr_at(close_tick + 6, RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer));
+    wait_routines(1000);
+    wait_ticks(10);
+    expect_mode(GM_OFF, "EN cleared during a close routine");
+
+    // close event c + 3, granted c + 4, loads c + 14, the pulse granted in OFF the tick after
+    slot_load = close_tick + model.lat.front_event + 1 + grant_to_load(OpAdvance);
+    expected = slot_load + 1 + grant_to_load(OpMeas);
+    if (model.done.size() != from + 2 || model.done[from].load != slot_load || model.done[from+1].load != expected ||
+        model.done[from+1].kind != RoutinePulse)
+      fail($sformatf("testbench: the model does not load the close in %0d and the queued pulse in %0d", slot_load,
+                     expected));
+    if (model.done.size() >= from + 2 && model.done[from+1].op != OpMeas)
+      fail("testbench: the queued pulse does not run as a measurement in OFF");
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    read_pulse_regs();
+
+    // a pulse runs with the close queued: the close runs as the load
+    wr(RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer) | (32'd1 << CtrlEn));
+    wait_ticks(8);
+    wait_close();
+    wait_routines(1000);
+    close_tick = next_close_tick();
+    from = model.done.size();
+    pulse_detected_at(close_tick - 10);
+    wr_at(close_tick, RegCtrl, (32'd1 << CtrlGnssOk) | (32'd1 << CtrlSteer));
+    wait_routines(1000);
+    wait_ticks(10);
+    if (model.done.size() != from + 2 || model.done[from+1].kind != RoutineClose ||
+        model.done[from+1].op != OpLoad || model.done[from+1].load != model.done[from].load + 1 + grant_to_load(OpLoad))
+      fail("testbench: the queued close does not run as the load of OFF after the pulse");
+    rd_only(RegYLo);
+    rd_only(RegYHi);
+    read_pulse_regs();
+    check_no_loss("EN cleared with a queued routine");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -2106,6 +3030,22 @@ module tb_gnss_ctl;
       "rand_init": test_rand_init();
       "latency": test_latency();
       "front_timing": test_front_timing();
+      "neighbours_off": neighbours(1'b0);
+      "neighbours_acquire": neighbours(1'b1);
+      "holdoff_en": holdoff("en");
+      "holdoff_en_learned": holdoff("en_learned");
+      "holdoff_ctrl": holdoff("ctrl");
+      "en_off_queued": test_en_off_queued();
+      "pair_behind_load": test_pair_behind_load();
+      "change_limit": test_change_limit();
+      "learned_replace": test_learned_replace();
+      "load_after_enable": test_load_after_enable();
+      "pair_window": test_pair_window();
+      "change_timing": test_change_timing();
+      "learned_same": test_learned_same();
+      "clamp_status": test_clamp_status();
+      "order_random": test_order_random(1'b0);
+      "order_random_track": test_order_random(1'b1);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -2115,6 +3055,7 @@ module tb_gnss_ctl;
     if (test_name == "") $fatal(1, "no +TEST=<name> given");
     verbose = $test$plusargs("VERBOSE");
     model = new();
+    model.trace = $test$plusargs("TRACE");
     pol = 1'b0;
     gnss_pps = 1'b0;
     apb.idle();
@@ -2129,6 +3070,7 @@ module tb_gnss_ctl;
     wait_ticks(8);
     $display("summary: %0d reads and %0d pslverr outcomes compared, %0d 1PPS edges, %0d loads, %0d pulses driven",
              reads_checked, errs_checked, pps_edges, load_count, pulses_driven);
+    $display("METRIC busy_compared_high=%0d busy_compared_low=%0d", model.busy_compared[1], model.busy_compared[0]);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
