@@ -424,6 +424,99 @@ covered by the test named.
      - medium
      - The close request steps aside while a pulse that came before the
        close waits, so routines run in the order their events came.
-     - the ``order`` task of ``formal/gnss_srv.sby`` (bounded, depth 8), and
-       the ``pulse_before_close`` and ``close_before_later_pulse``
-       assertions of ``kfl_gnss_srv`` in every GNSS test
+     - the ``prove`` task of ``formal/gnss_srv.sby`` (unbounded), the
+       ``pulse_before_close`` and ``close_before_later_pulse`` assertions of
+       ``kfl_gnss_srv`` in every GNSS test, ``gnss_srv_pulse_older``
+   * - GF9
+     - Software that clears and sets ``CTRL.EN`` every few ticks makes a
+       LOAD routine after each clearing, and the LOAD, which wins the
+       arbiter, ran ahead of a waiting pulse. With a change between routines
+       in every other idle tick a waiting pulse could be held off until the
+       next pulse overwrote it.
+     - medium
+     - A LOAD is requested only while no event waits, and a waiting pulse's
+       routine in OFF makes the load. At most four changes between routines
+       are made while events wait. Every event is granted within a stated
+       number of ticks whatever software writes, and the servo asserts it.
+     - ``gnss_srv_toggle_en``, ``gnss_srv_toggle_hold``,
+       ``gnss_srv_toggle_ok``, ``gnss_srv_toggle_write``,
+       ``gnss_srv_toggle_mixed``, ``gnss_ctl_holdoff_en``,
+       ``gnss_ctl_holdoff_en_learned``, ``gnss_ctl_holdoff_ctrl``,
+       ``gnss_ctl_en_off_queued``, and ``pulse_granted_in_time``,
+       ``close_granted_in_time`` and ``event_loaded_in_time`` in the
+       ``prove`` task of ``formal/gnss_srv.sby``
+   * - GF10
+     - STATUS.SUM_SAT could never be set: a window adds at most 2^16 values
+       of i, each inside Y_MAX < 2^47, so the sum stays below 2^63.
+     - low
+     - The flag and the sum's saturation are removed. STATUS bit 7 reads 0
+       and is reserved, and the mac asserts that the sum never leaves 64
+       bits.
+     - bit 7 read in every ``gnss_ctl`` and ``gnss_hold`` test, the
+       ``window_sum_inside`` assertion of ``kfl_gnss_mac``
+
+Review of the routine-order change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The change that fixed GF9 changes the servo's order of routines, so it was
+read in the same way before it was taken into the specification, by a reader
+who had only the requirements, the plan and the change. The change as read
+cleared the change count at every grant and kept a one-deep pulse queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - GR1
+     - Pulses of neighbouring slots two ticks apart with the close between
+       them (P1, C, P2). Software clears EN one tick before P1's event, so a
+       LOAD is granted in P1's own event tick, when P1 is not yet waiting.
+       P1 waits six ticks, P2 overwrites it, and P1's routine is lost. Four
+       change ticks alone do the same. This held before the change too.
+     - high
+     - The pulse queue holds two pulses, each marked when it came before the
+       waiting close, and the close steps aside while the head came first.
+       A third pulse cannot arrive while closes are at least TPS/2 apart, and
+       the servo asserts that none does.
+     - ``gnss_ctl_pair_behind_load``, ``gnss_srv_pulse_tail``,
+       ``gnss_srv_toggle_tail``, ``gnss_ctl_neighbours_off``,
+       ``gnss_ctl_neighbours_acquire``, and ``pulse_queue_no_overrun`` and
+       ``pulse_queue_in_order`` in the ``prove`` task of
+       ``formal/gnss_srv.sby`` at pulses two ticks apart
+   * - GR2
+     - The change count was cleared by every grant, so the second event of a
+       cluster could wait for eight changes, four before the first routine
+       and four after it.
+     - low
+     - One count, cleared only in a tick in which no event waits, so at most
+       four changes are made ahead of all the events of a cluster.
+     - ``gnss_srv_worst``, ``gnss_ctl_change_limit``,
+       ``changes_ahead_capped`` in the ``prove`` task
+   * - GR3
+     - Writes of a and d at the full rate, applied as two changes, could
+       use up the count and push a holdover entry past the close that must
+       run in HOLDOVER.
+     - low
+     - No change to the design: one change applies every waiting write of a
+       and d, and with one APB access every two ticks at most three changes
+       can come before a holdover entry or phase jump. The specification now
+       says so.
+     - ``gnss_srv_toggle_write``, ``gnss_srv_toggle_mixed``,
+       ``gnss_ctl_learned_replace``
+   * - GR4
+     - Statements that no longer held: Y_BIAS loaded at a + 8 after EN is
+       cleared (a + 32 when a pulse waits), changes made in the first idle
+       tick in which they are due, and the bounds of 114 and 118 ticks, which
+       missed changes after a window-ending close that turn the waiting
+       pulse's TRACK routine into ACQ.
+     - low
+     - The Latencies and ordering sections were rewritten with the bounds of
+       77 ticks to the grant and 124 to the load tick for pulses from the
+       front end (78 and 125 at the servo's own port).
+     - ``gnss_ctl_en_off_queued``, ``gnss_ctl_latency``,
+       ``gnss_srv_worst``
