@@ -802,9 +802,9 @@ tick follows its event by at most 74 ticks, for a TRACK routine of P(N)
 granted in the close's event tick and a window-ending close, or by 78 ticks
 with four writes of a or d at the servo's port between them. A pulse with no
 event ahead of it waits at most 10 ticks, for a LOAD granted in its event
-tick and four changes. All these are under the budget of 256 ticks. ``kfl_gnss_pkg`` holds the bounds at the
-servo's port, 78 and 125 ticks, as ``GrantBound`` and ``LoadBound``, with the
-limit of four as ``MaxChanges``.
+tick and four changes. All these are under the budget of 256 ticks.
+``kfl_gnss_pkg`` holds the bounds at the servo's port, 78 and 125 ticks, as
+``GrantBound`` and ``LoadBound``, with the limit of four as ``MaxChanges``.
 
 The close queue is one deep, and the pulse queue holds two pulses, a head
 and a tail. Each entry records whether its pulse arrived before the waiting
@@ -817,7 +817,8 @@ because the position must pass ``TPS/2`` between closes and a jam moves it by
 less than half a second. With ``TPS`` at least 4,096 a close is therefore
 granted long before the next one arrives, and a third pulse, which needs that
 next close, cannot arrive while two pulses wait. A pulse that found both
-entries full would be dropped, which keeps the order of the waiting routines.
+entries full would be dropped, which keeps the order of the waiting routines,
+and an assertion of the servo flags it.
 Only software steps in OFF, two of them within 77 ticks that together pass a
 whole second, could bring two closes closer, and software must not issue
 them.
