@@ -1402,7 +1402,12 @@ and access types, applies the byte strobes and the refusal rules to the
 merged word, runs the time scale position from the increments loaded at the
 ports, and applies the stamp rule, the slot rule, the check order, the QERR
 pairing, the counters, LOS and the interrupts with the latencies of the
-interface specification. Every read is compared with the model.
+interface specification. It also runs the servo tick by tick from the
+specification's order rules (the two-deep pulse queue, the close queue, the
+changes between routines and their limit, the LOAD rule, the routine
+latencies and the arithmetic of every routine, window closes included), and
+``freq_load_o`` and ``freq_word_o`` are compared with it in every tick of
+every test. Every read is compared with the model.
 
 Tests are in ``dv/tests/gnss_ctl.list``.
 
@@ -1532,6 +1537,46 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_front_timing``
      - the tick from which TE, SLOT, the counters, STATUS.LOS and IRQ_RAW show
        a pulse and a close
+   * - GR1, pulses of neighbouring slots a few ticks apart
+     - Collisions and ordering
+     - ``gnss_ctl_neighbours_off``, ``gnss_ctl_neighbours_acquire``,
+       ``gnss_ctl_pair_behind_load``, ``gnss_ctl_pair_window``
+     - pulses of slots N and N + 1 qualified 2 to 8 ticks apart (MIN_HIGH 0,
+       1 and 3) at every placement around close N, alone, with a commit that
+       holds pulse N a tick, behind a LOAD granted in pulse N's event tick,
+       and around a window-ending close: routines pulse N, close N, pulse
+       N + 1, no event lost, every load tick, word, TE_C and Y equal to the
+       model's, waits within the stated bounds
+   * - GF9, software writing at the fastest APB rate
+     - Latencies, Collisions and ordering
+     - ``gnss_ctl_holdoff_en``, ``gnss_ctl_holdoff_en_learned``,
+       ``gnss_ctl_holdoff_ctrl``, ``gnss_ctl_order_random``,
+       ``gnss_ctl_order_random_track``
+     - back-to-back writes toggling EN, committing a and d, or toggling
+       HOLD_EN and GNSS_OK from locked TRACK, with pulses and closes (the
+       random tests with random pulse pairs and bursts of 1 to 40 writes):
+       one routine per event, in event order, every load tick and word equal
+       to the model's, waits within the stated bounds
+   * - changes between routines and their limit
+     - Latencies, Collisions and ordering
+     - ``gnss_ctl_en_off_queued``, ``gnss_ctl_change_limit``,
+       ``gnss_ctl_load_after_enable``, ``gnss_ctl_change_timing``
+     - EN cleared while a routine runs with a pulse or a close queued (the
+       pulse runs first in OFF as the load); five changes due behind a TRACK
+       routine (four made, the close runs as HOLD, the fifth after it); a
+       LOAD still due when EN is set again runs in ACQUIRE; the first tick in
+       which each change shows, the Y_BIAS load at a + 8, or a + 32 when a
+       pulse event falls in a or a + 1
+   * - GR3, waiting writes of a and d
+     - Learning and holdover
+     - ``gnss_ctl_learned_replace``, ``gnss_ctl_learned_same``
+     - commits of a and d during a routine both applied in one change; a
+       later commit replaces only a waiting commit of its own kind
+   * - te_c clamp
+     - Servo
+     - ``gnss_ctl_clamp_status``
+     - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
+       locked TRACK: CLAMP, TE_C and y with i held
 
 Holdover, learning and 1PPS edges
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1557,11 +1602,12 @@ Tests are in ``dv/tests/gnss_hold.list``.
      - checks
    * - holdover learning acceptance
      - Learning and holdover
-     - ``gnss_hold_learn``
+     - ``gnss_hold_learn``, ``gnss_hold_learn_osc``
      - at least 8 windows learned while locked, learned drift within 5% of the
        model's aging, then 2,000 slots of holdover with the time error at the
        end within 10% of ½·D·t², and y equal to the p recursion from the a
-       and d read back, to the LSB, at every slot
+       and d read back, to the LSB, at every slot, in DIGITAL mode and in
+       OSC mode, where the oscillator follows ``freq_word_o``
    * - G5, holdover entry and exit with no 1PPS phase step
      - 1PPS output, HOLDOVER
      - ``gnss_hold_edges_digital``, ``gnss_hold_edges_osc``
@@ -1611,9 +1657,13 @@ specification. It is bit-exact and runs the queues, the changes between
 routines, the grant, the fixed latency of each routine and its arithmetic.
 At every load tick the testbench compares ``freq_word_o``, the increment and
 slew words, the jam, the events and the status (te_c, y, i, a, d, window
-count, mode, lock and the saturation bits) with the model, and it checks each
-routine's latency from event to load tick against 118 ticks and the budget
-of 256.
+count, mode, lock and the saturation bits) with the model. It also checks
+every routine's op, grant tick and load tick against the model, that every
+event runs exactly one routine in the order of the specification, and each
+wait against the bounds of ``kfl_gnss_pkg`` (``GrantBound`` and
+``LoadBound``, 78 and 125 ticks at the servo's own port, 77 and 124 for
+pulses spaced as the front end sends them, 56 and 74 for a close) and the
+budget of 256.
 
 Tests are in ``dv/tests/gnss_srv.list``.
 
@@ -1674,7 +1724,34 @@ Tests are in ``dv/tests/gnss_srv.list``.
        the last
    * - ``gnss_srv_randinit``, ``gnss_srv_randinit_mac``
      - random sequences from a random initial state of the servo or of the
-       mac
+       mac; ``gnss_srv_randinit`` then forces a frequency step, a hand-over
+       from ACQUIRE to TRACK without a jam, and lock, whatever its random
+       sequence drew
+   * - ``gnss_srv_pulse_older``
+     - a pulse one tick before its own slot's close while the idle tick goes
+       to a learned-value write, EN set or cleared or a holdover entry, or
+       while a LOAD runs: the close steps aside and the pulse runs first; EN
+       flipped every tick: four changes, then the grant
+   * - ``gnss_srv_toggle_en``, ``gnss_srv_toggle_hold``,
+       ``gnss_srv_toggle_ok``, ``gnss_srv_toggle_write``,
+       ``gnss_srv_toggle_mixed``
+     - EN, HOLD_EN or GNSS_OK toggled, or a and d committed, every second
+       tick (all of them in the mixed run, with outliers), around pulses and
+       closes that include a pulse one tick before its close and pulses of
+       neighbouring slots a few ticks apart: one routine per event, in order,
+       within the bounds, one change applying waiting writes of a and d
+       together, and no holdover entry or phase jump held past a close
+   * - ``gnss_srv_pulse_tail``, ``gnss_srv_toggle_tail``
+     - a pulse held back by a LOAD or by four changes, its slot's close, and
+       the next slot's pulse in the second queue entry, directed and under
+       register-rate toggles: no pulse lost, routines in the order pulse N,
+       close N, pulse N + 1
+   * - ``gnss_srv_worst``
+     - the worst cases that the specification derives, each reached exactly:
+       pulses spaced as from the front end (77 and 124 ticks), pulses in
+       neighbouring ticks at the servo's port (78 and 125), a close (56 and
+       74, 78 with commits ahead of a window close), a pulse with no event
+       ahead of it (10), and a fifth change held back
 
 Block coverage
 ~~~~~~~~~~~~~~
@@ -1750,9 +1827,9 @@ tick.
      - LOS rises, or clears with an accepted pulse
    * - ``cp_gnss_clamp``
      - CLAMP rises
-   * - ``cp_gnss_sat_i``, ``cp_gnss_sat_y``, ``cp_gnss_sat_sum``,
-       ``cp_gnss_sat_p``, ``cp_gnss_sat_d``
-     - I_SAT, Y_SAT, SUM_SAT, P_SAT or D_SAT rises
+   * - ``cp_gnss_sat_i``, ``cp_gnss_sat_y``, ``cp_gnss_sat_p``,
+       ``cp_gnss_sat_d``
+     - I_SAT, Y_SAT, P_SAT or D_SAT rises
    * - ``cp_gnss_window_first``, ``cp_gnss_window_slope``
      - the mac grants a WINDOW routine without a slope (the first window
        after a cut), or with one
@@ -1790,10 +1867,6 @@ tick.
    * - ``cp_gnss_irq_out``
      - ``irq_o`` rises
 
-``cp_gnss_sat_sum`` is listed as known unhit. A window adds at most 2^16
-values of i, each within Y_MAX < 2^47, so the sum stays within 2^63 and its
-64-bit clamp never acts.
-
 The excluded GNSS points are defaults of case statements whose codes all
 have arms (the routine, sign, range and condition decodes of
 ``kfl_gnss_mac``) or which only codes outside an enum reach (the mac's
@@ -1810,9 +1883,11 @@ same), so it is excluded although it runs.
 
 Two points are left uncovered. The loop of ``kfl_sync`` over its middle
 stages has no pass at the block's two stages. The branch of ``kfl_gnss_srv``
-that marks a waiting pulse as older than a close that arrives needs a pulse
-accepted in the tick before its slot's close whose routine a change between
-routines holds back, and no test makes that case yet.
+that marks the tail pulse as older than a close that arrives needs two
+pulses waiting when a close arrives, and the second of them needs the close
+of the first one's slot, so only a close of the slot after next could find
+it, which the front end cannot send while closes are at least ``TPS/2``
+apart.
 
 Tests for coverage
 ^^^^^^^^^^^^^^^^^^
@@ -1827,19 +1902,14 @@ well.
 Tests left out
 ^^^^^^^^^^^^^^
 
-The 12 longest lines of ``tb_gnss`` and ``tb_gnss_hold`` are left out of the
+The 13 longest lines of ``tb_gnss`` and ``tb_gnss_hold`` are left out of the
 coverage run (``gnss_noise_*``, ``gnss_acquire_*``, ``gnss_sawtooth*``,
-``gnss_hold_learn`` and ``gnss_hold_clamp_slew``). They took 22 to 212 s each
-in the coverage build on 2 cores, 1,270 s together. The merged data of a run
+``gnss_hold_learn``, ``gnss_hold_learn_osc`` and ``gnss_hold_clamp_slew``).
+The first 12 took 22 to 212 s each in the coverage build on 2 cores, 1,270 s
+together, and ``gnss_hold_learn_osc`` took 110 s alone. The merged data of a run
 without them and that of the same run with their data added hit the same
 line, branch and cover points, and ``dv/cov/omitted.txt`` names the shorter
 lines that reach each one's points.
-
-``gnss_srv_randinit`` is left out too, because it fails in Verilator alone.
-Its random sequence at seed 425 draws no frequency step in 1,000 steps, which
-the test requires, since Verilator's random numbers differ from the
-simulator's. It passes in the simulator, and in Verilator with 1,500 steps
-or with seed 426. Its run reaches no line or branch that the others miss.
 
 Verilator points
 ^^^^^^^^^^^^^^^^
@@ -1857,9 +1927,9 @@ scale model and every 1PPS edge after the first load was off.
 Block coverage results
 ^^^^^^^^^^^^^^^^^^^^^^
 
-Measured by ``python3 dv/coverage.py --block gnss --jobs 2``, the GNSS step
-of ``make coverage``, from an empty build folder under ``taskset`` on 2 cores.
-Other work was running on the machine (load average about 5 to 8).
+Measured by ``python3 dv/coverage.py --block gnss --jobs 5``, the GNSS step
+of ``make coverage`` with five jobs, from an empty build folder on 8 cores.
+Other work was running on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1869,17 +1939,16 @@ Other work was running on the machine (load average about 5 to 8).
      - measured
    * - line points
      - 90%
-     - 99.6% (280 of 281, 9 excluded)
+     - 99.7% (294 of 295, 9 excluded)
    * - branch points
      - 90%
-     - 99.7% (317 of 318, 4 excluded)
+     - 99.7% (337 of 338, 4 excluded)
    * - cover points hit
-     - all 71
-     - 70, ``cp_gnss_sat_sum`` listed as known unhit
-   * - wall time, ``JOBS=2``
+     - all 70
+     - 70
+   * - wall time, ``JOBS=5``
      - half an hour in CI for every step
-     - 383 s (749 s of processor time)
+     - 172 s
 
-67 of the 80 lines ran, and the 13 GNSS lines of ``dv/cov/omitted.txt`` were
-left out. The four builds took 215 to 237 s running together, and the
-longest run was ``gnss_hold_clamp_jam`` (110 s).
+94 of the 107 lines ran, and the 13 GNSS lines of ``dv/cov/omitted.txt`` were
+left out. The longest run was ``gnss_hold_clamp_jam`` (95 s).

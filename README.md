@@ -164,7 +164,11 @@ its time scale.
   the drift every slot with no multiply; learned values readable and
   writable.
 - One shared multiply-add unit with its own micro-op table, one routine at a
-  time, at most 118 ticks from a pulse or slot close to its load tick.
+  time. Every pulse and slot close is granted within 78 ticks and reaches its
+  load tick within 125, whatever software writes, because a LOAD never runs
+  ahead of a waiting event and at most four changes between routines are
+  made while events wait. The pulse queue holds two pulses, so pulses of
+  neighbouring slots a few ticks apart are never lost.
 - APB4 registers with ten interrupts. The C register header is
   `sw/kfl_gnss_regs.h`.
 
@@ -265,21 +269,22 @@ as `METRIC` lines.
 | acquisition from ±5 ppm equivalent (TPS 2^17) and ±0.3 s, both signs of each, and once in OSC mode | one jam, lock within 100 pulses, then within ±10 ns | one jam in each of 5 runs, lock at pulse 18 to 29, worst 1PPS error after lock 7.58 ns (`gnss_acquire_*`) | `make test` |
 | phase and frequency step response against the SciPy response, DIGITAL and OSC | within the test's tolerance | worst 3 and 272 phase units for the phase step (tolerances 262 and 486), 3 and 240 for the frequency step (tolerances 190 and 414) (`gnss_step_*`, `gnss_freq_step_*`) | `make test` |
 | noise response against the SciPy response, 3,000 pulses | output variance within the test's tolerance | 0.212 against 0.212 tick² (DIGITAL), 0.221 against 0.210 tick² (OSC), tolerance ±0.18 (`gnss_noise_*`) | `make test` |
-| holdover learning: 16 windows learned, then 2,000 pulses of holdover | drift within 5% of the aging, end error within 10% of ½·D·t², y equal to the p recursion every slot | drift -0.8% from the aging, end error 90 ticks against ½·D·t² of 2,458 ticks (3.7%), 2,000 of 2,000 holdover y equal to the recursion from the read-back a and d (`gnss_hold_learn`) | `make test` |
+| holdover learning: 16 windows learned, then 2,000 pulses of holdover, DIGITAL and OSC | drift within 5% of the aging, end error within 10% of ½·D·t², y equal to the p recursion every slot | DIGITAL: drift -0.8% from the aging, end error 90 ticks against ½·D·t² of 2,458 ticks (3.7%); OSC: drift +0.8%, end error 50 ticks (2.0%); in each 2,000 of 2,000 holdover y equal to the recursion from the read-back a and d (`gnss_hold_learn`, `gnss_hold_learn_osc`) | `make test` |
 | 1PPS edges across holdover entry and exit, DIGITAL and OSC | every edge equal to the edge model, to the fine code | 34 edges across entry and exit in each mode, 0 mismatches (`gnss_hold_edges_digital`, `gnss_hold_edges_osc`) | `make test` |
 | exit from holdover 60,000 ticks off at TPS 2^17, JAM_EN clear and set | slew exactly Kp·clamp per pulse, no overshoot; exactly one jam | 12 clamped pulses, mean slew -2,293.9 against Kp·clamp -2,293.8 ticks, lowest te -4,487 ticks; with JAM_EN one jam (`gnss_hold_clamp_slew`, `gnss_hold_clamp_jam`) | `make test` |
-| event to load tick of a routine, unit free / busy | under 256 ticks | pulse 31 to 48 / up to 102, close 7 to 36 / up to 73 ticks (`gnss_srv_*`, bound of the interface specification 118) | `make test` |
-| standard-cell area after synthesis, time scale included | under 5,000 µm² | 3,503 µm² | `make synth BLOCK=gnss` |
+| event to grant and to load tick of a routine, with software writing at the fastest APB rate | under 256 ticks | worst cases reached exactly and never passed: pulse 77 / 124 ticks, close 56 / 74 ticks (`gnss_srv_worst`); register-rate toggling of EN, HOLD_EN, GNSS_OK and the learned values with pulses and closes, one routine per event in event order (`gnss_srv_toggle_*`, `gnss_ctl_holdoff_*`) | `make test` |
+| pulses of neighbouring slots 2 to 8 ticks apart around the close, OFF and ACQUIRE | pulse N, close N, pulse N + 1, no event lost, loads and y as the model | every placement and spacing in order, no event lost, every load tick and word equal to the model's (`gnss_ctl_neighbours_off`, `gnss_ctl_neighbours_acquire`, `gnss_ctl_pair_behind_load`) | `make test` |
+| standard-cell area after synthesis, time scale included | under 5,000 µm² | 3,547 µm² | `make synth BLOCK=gnss` |
 | multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=gnss` |
-| worst setup slack after synthesis at 2.353 ns, slow corner | >= 0 | +144.6 ps | `make synth BLOCK=gnss` |
-| layout of the whole block (31,269 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=gnss` |
-| setup / hold worst slack after routing, slow corner | >= 0 | +75.6 ps / +87.7 ps | `make release BLOCK=gnss` |
-| setup / hold worst slack after routing, fast corner | >= 0 | +411.8 ps / +15.3 ps | `make release BLOCK=gnss` |
+| worst setup slack after synthesis at 2.353 ns, slow corner | >= 0 | +125.0 ps | `make synth BLOCK=gnss` |
+| layout of the whole block (31,373 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +93.6 ps / +87.9 ps | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, fast corner | >= 0 | +431.8 ps / +14.6 ps | `make release BLOCK=gnss` |
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=gnss` |
 | synthesized netlist: top-level test and reset from unknown state | pass, outputs known | `gnss_ctl_reg_reset` and the reset check pass | `make release BLOCK=gnss` |
-| proofs of the slot closes, QERR use, routine accounting, load ticks and holdover entries | proved | the pulse front end by k-induction (length 8) at TPS 8 to 64 and the servo by `abc pdr` with the mac abstracted, their cover tasks reach every cover point (see the known issues) | `make formal` |
+| proofs of the slot closes, QERR use, routine accounting, routine order, both queue bounds, the grant and load-tick bounds, load ticks and holdover entries | proved | the pulse front end by k-induction (length 8) at TPS 8 to 64, the servo by k-induction (length 4) with the mac abstracted, pulses of neighbouring slots two ticks apart and every setting free in every tick; their cover tasks reach every cover point (see the known issues) | `make formal` |
 | mutation rows M62 to M91 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent (`dv/mutants/equiv.py`), 2 waived with reasons | `make mutants` |
-| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 99.6% of lines, 99.7% of branches, with the exclusions of `dv/cov/exclusions.txt`; 70 of 71 cover points, SUM_SAT listed in `dv/cov/gnss_known_unhit.txt` | `make coverage` |
+| line and branch coverage of the block's RTL, cover points | 90% each, every point hit or listed | 99.7% of lines, 99.7% of branches, with the exclusions of `dv/cov/exclusions.txt`; 70 of 70 cover points | `make coverage` |
 
 ## Known issues
 
@@ -381,44 +386,54 @@ as `METRIC` lines.
 
 ### GNSS block
 
-- Neither queue bound of the servo is proved: `abc pdr` had not decided that
-  a pulse never finds the pulse queue full after 1,200 s, and the close
-  queue's bound stopped ending within 900 s after the order fix below, so
-  both sit in the `queue` task of `formal/gnss_srv.sby`, run by hand, and are
-  checked by assertions in simulation. The order of a slot's pulse and close
-  routines is proved only as a bounded check of depth 8 (the `order` task,
-  run by hand). That
-  check found a close routine that could run before its own slot's pulse
-  routine; the servo now runs a waiting pulse ahead of a later close (finding
-  GF8 of the design review). The servo is proved with the mac replaced by a
-  model of its handshake, and the pulse front end with a model of the time
-  scale that makes no seconds load.
-- The proofs assume pulses at least 128 ticks apart, which a receiver gives
-  with one pulse a second. The front end alone lets pulses of neighbouring
-  slots come a few ticks apart, and that case is neither proved nor tested.
-  Software that clears and sets EN every few ticks could hold a waiting pulse
-  off until the next one arrives, because the Y_BIAS load of each clearing
-  runs first. This was found by reasoning and is not handled.
+- The servo is proved with the mac replaced by a model of its handshake
+  (any response within each routine's latency), and the pulse front end with
+  a model of the time scale that makes no seconds load. The servo proof takes
+  closes at least 128 ticks apart. Two software steps of the time scale in
+  OFF may bring two closes as close as 78 ticks, and closes from 78 to 127
+  ticks apart are not covered by the proof. Software must not issue two steps
+  within 77 ticks that together pass a whole second, or two slot closes
+  could come closer than the servo's queues allow. The servo's `reach` task
+  spaces closes 8 ticks apart, so its traces are not traces of the proof's
+  assumptions.
+- The limit of four changes between routines acts only when changes come
+  faster than one every second tick. Through the APB, with one access every
+  two ticks, at most three changes are due at once in the register-rate
+  toggle tests, and the limit is reached at the top level only by the
+  directed `gnss_ctl_change_limit`. The worst waits of 78 and 125 ticks need
+  pulse events in neighbouring ticks or commits every tick at the servo's
+  own ports, so they are reached only in the servo's testbench; through the
+  front end the worst is 77 and 124 ticks. That a holdover entry or a phase
+  jump is never held past the close that must run after it rests on the
+  same two-tick spacing of APB writes.
+- A third pulse that arrives while two wait is dropped, so the order of the
+  waiting ones is kept, and the `pulse_queue_no_overrun` assertion flags it.
+  The front end cannot produce it while closes are at least TPS/2 apart,
+  which the proof shows, and no test drives it: a servo test that did was
+  taken out because the assertion stops its run.
 - Mutation rows M73 and M74 (two status flags of the mac written where no
   later micro-op reads them) are waived as equivalent by reading, because a
   miter with the two multipliers had not ended after 1,200 s.
-- STATUS.SUM_SAT can never be set: with W at most 16 and |i| at most Y_MAX,
-  the window sum stays below 2^63. Its cover point is the one listed unhit.
-- The servo's branch that holds a close back while an earlier pulse waits is
-  reached only by the bounded `order` check, not by a test, because the
-  servo's testbench model does not yet order routines that way.
-- The coverage run leaves out 13 GNSS tests (`dv/cov/omitted.txt`): the 12
-  longest loop and holdover runs, whose points the other tests reach, and
-  `gnss_srv_randinit`, whose seed draws no frequency step from Verilator's
-  random numbers, although the test passes in the simulator.
-- Software must not issue two time-scale steps within 80 ticks that together
-  pass a whole second, or two slot closes could come closer than the
-  servo's routines allow.
+- The coverage run leaves out 13 GNSS tests (`dv/cov/omitted.txt`), the
+  longest loop and holdover runs, whose points the other tests reach.
 - The register file refuses three settings beyond the ranges that the plan
   names as refusals: a gain shift below -16, W outside 2 to 16 and LOS_SLOTS
   of 0. Y_MAX resets to 0, so y stays 0 until software sets it.
-- At the top level the learning acceptance runs in DIGITAL mode only, and the
-  LEARNED interrupt, I_SAT and Y_SAT in TRACK and the negative limit of p are
-  checked only in the servo's own testbench.
+- The LEARNED interrupt, I_SAT and Y_SAT in TRACK and the negative limit of
+  p are checked only in the servo's own testbench. The OSC learning test
+  settles the oscillator in 64 ticks, 1.6% of its compressed second, so it
+  barely exercises the settling, and it checks the time error that holdover
+  adds (0.4 ticks at entry) rather than the error from the true second.
+- The interface specification leaves four points of STATUS and readback
+  open, and the control testbench does not check them: the tick in which
+  BUSY follows an event, a grant and a load (the model compares BUSY only
+  away from its transitions); whether I_SAT, Y_SAT, P_SAT and D_SAT are
+  cleared when y or i is copied (OFF routines, HOLD, recovery, the change to
+  OFF), which its model does not predict; Y_LO between the change to OFF and
+  its load; and which stage of LOS gates STATUS.LEARNING and the refusal of
+  a write of a or d in the two ticks after a close that raises LOS.
+- The random order tests at the top level send no outliers, so no phase
+  jump meets the write bursts there. `gnss_srv_toggle_mixed` sends outliers
+  with register-rate writes at the servo's own ports.
 - Equivalence runs with the control rule off, as for the other blocks.
   Metastability of the 1PPS synchronizer is not modelled.
