@@ -427,6 +427,12 @@ module tb_gnss_ctl;
     if (data !== 32'(value)) fail($sformatf("%s: counter %0d reads %0d, expected %0d", what, counter, data, value));
   endtask
 
+  task automatic expect_word(bit [11:0] addr, bit [31:0] value, string what);
+    bit [31:0] data;
+    rd(addr, data);
+    if (data !== value) fail($sformatf("%s 0x%08h, expected 0x%08h", what, data, value));
+  endtask
+
   task automatic expect_irq(int irq_bit, bit value, string what);
     bit [31:0] data;
     rd(RegIrqRaw, data);
@@ -2455,16 +2461,11 @@ module tb_gnss_ctl;
     if (data !== 32'h0000_3333) fail($sformatf("D_LO 0x%08h after the load tick, expected the new d", data));
     wait_routines(1000);
     wait_ticks(10);
-    rd(RegALo, data);
-    if (data !== 32'h0000_7777) fail($sformatf("A_LO 0x%08h, expected 0x00007777", data));
-    rd(RegAHi, data);
-    if (data !== 32'h0000_0005) fail($sformatf("A_HI 0x%08h, expected 0x00000005", data));
-    rd(RegDLo, data);
-    if (data !== 32'h0000_3333) fail($sformatf("D_LO 0x%08h, expected 0x00003333", data));
-    rd(RegDHi, data);
-    if (data !== 32'h0000_0006) fail($sformatf("D_HI 0x%08h, expected 0x00000006", data));
-    rd(RegWinCount, data);
-    if (data !== 32'd1) fail($sformatf("WIN_COUNT %0d, expected 1 for the write of a", data));
+    expect_word(RegALo, 32'h0000_7777, "A_LO");
+    expect_word(RegAHi, 32'h0000_0005, "A_HI");
+    expect_word(RegDLo, 32'h0000_3333, "D_LO");
+    expect_word(RegDHi, 32'h0000_0006, "D_HI");
+    expect_word(RegWinCount, 32'd1, "WIN_COUNT after the write of a");
     rd(RegStatus, data);
     if (data[StatLearned] !== 1'b1) fail("STATUS.LEARNED 0 after the write of d");
     rd(RegIrqRaw, data);
@@ -2474,7 +2475,6 @@ module tb_gnss_ctl;
   // commits of a, d, a and d while a routine runs: each later write replaces the waiting write of its own
   // value only, and the one change in the load tick applies the last a and the last d and counts one window
   task automatic test_learned_same();
-    bit [31:0] data;
     longint detect;
     longint load_tick;
     watchdog_ticks = 100_000;
@@ -2495,16 +2495,11 @@ module tb_gnss_ctl;
     if (now_tick() + 2 >= load_tick) fail("testbench: the writes ran into the load tick");
     wait_routines(1000);
     wait_ticks(10);
-    rd(RegALo, data);
-    if (data !== 32'h0000_0A02) fail($sformatf("A_LO 0x%08h, expected the later write 0x00000A02", data));
-    rd(RegAHi, data);
-    if (data !== 32'h0000_0033) fail($sformatf("A_HI 0x%08h, expected the later write 0x00000033", data));
-    rd(RegDLo, data);
-    if (data !== 32'h0000_0D02) fail($sformatf("D_LO 0x%08h, expected the later write 0x00000D02", data));
-    rd(RegDHi, data);
-    if (data !== 32'h0000_0044) fail($sformatf("D_HI 0x%08h, expected the later write 0x00000044", data));
-    rd(RegWinCount, data);
-    if (data !== 32'd1) fail($sformatf("WIN_COUNT %0d, expected 1 for one change", data));
+    expect_word(RegALo, 32'h0000_0A02, "A_LO, the later write");
+    expect_word(RegAHi, 32'h0000_0033, "A_HI, the later write");
+    expect_word(RegDLo, 32'h0000_0D02, "D_LO, the later write");
+    expect_word(RegDHi, 32'h0000_0044, "D_HI, the later write");
+    expect_word(RegWinCount, 32'd1, "WIN_COUNT after one change");
     if (model.changes_made != 1) fail($sformatf("testbench: the model made %0d changes, expected 1", model.changes_made));
     rd_only(RegStatus);
   endtask
