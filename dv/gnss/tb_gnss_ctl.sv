@@ -2435,12 +2435,9 @@ module tb_gnss_ctl;
     rd_only(RegALo);
   endtask
 
-  // a commit of d while a commit of a waits behind a routine: both are held and one change in the
-  // routine's load tick applies them
-  task automatic test_learned_replace();
-    bit [31:0] data;
+  // OFF with the servo idle, then a pulse whose MEAS routine has its load tick in load_tick
+  task automatic pulse_routine_ahead(output longint load_tick);
     longint detect;
-    longint load_tick;
     watchdog_ticks = 100_000;
     setup_basic(8192, 1, 15);
     wait_close();
@@ -2448,6 +2445,14 @@ module tb_gnss_ctl;
     detect = model.now + 100;
     load_tick = detect + model.lat.front_event + 1 + grant_to_load(OpMeas);
     pulse_detected_at(detect, 1);
+  endtask
+
+  // a commit of d while a commit of a waits behind a routine: both are held and one change in the
+  // routine's load tick applies them
+  task automatic test_learned_replace();
+    bit [31:0] data;
+    longint load_tick;
+    pulse_routine_ahead(load_tick);
     wr(RegALo, 32'h0000_7777);
     wr(RegDLo, 32'h0000_3333);
     wr_at(load_tick - 20, RegAHi, 32'h0000_0005);
@@ -2468,22 +2473,14 @@ module tb_gnss_ctl;
     expect_word(RegWinCount, 32'd1, "WIN_COUNT after the write of a");
     rd(RegStatus, data);
     if (data[StatLearned] !== 1'b1) fail("STATUS.LEARNED 0 after the write of d");
-    rd(RegIrqRaw, data);
-    if (data[IrqLearned] !== 1'b0) fail("IRQ_RAW.LEARNED set by a software write of d");
+    expect_irq(IrqLearned, 1'b0, "a software write of d");
   endtask
 
   // commits of a, d, a and d while a routine runs: each later write replaces the waiting write of its own
   // value only, and the one change in the load tick applies the last a and the last d and counts one window
   task automatic test_learned_same();
-    longint detect;
     longint load_tick;
-    watchdog_ticks = 100_000;
-    setup_basic(8192, 1, 15);
-    wait_close();
-    wait_routines(1000);
-    detect = model.now + 100;
-    load_tick = detect + model.lat.front_event + 1 + grant_to_load(OpMeas);
-    pulse_detected_at(detect, 1);
+    pulse_routine_ahead(load_tick);
     wr(RegALo, 32'h0000_0A01);
     wr(RegDLo, 32'h0000_0D01);
     wr_at(load_tick - 28, RegAHi, 32'h0000_0011);
