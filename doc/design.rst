@@ -130,6 +130,8 @@ this GUARD in ticks:
 
 With the sequencer stopped there are no pattern boundaries: apply and mode
 commands then take effect at the end of the tick after they are requested.
+A mode command still held, or a commit still armed, when the sequencer stops
+takes effect at the end of the first tick after that cycle's DEAD.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
@@ -246,7 +248,9 @@ the tick after the start of every ``MOD_HALF``-th conversion slot of the pump
 (slots at ``p0 + LAS_DELAY + j * CONV_INTERVAL`` counted through the whole
 pump, whether sampled or not; the toggle follows slot ``j`` when
 ``(j + 1) mod MOD_HALF = 0``), and returns to MID in the tick after the first
-DARK tick. New words from LAS_SRV wait in next registers and take effect in the
+DARK tick. A toggle that falls in the tick of the HI load (``LAS_DELAY`` 0
+with ``MOD_HALF`` 1, allowed only with ``N_LAS`` 0) is not made.
+New words from LAS_SRV wait in next registers and take effect in the
 port load tick of the guard slot, where the DAC takes MID in every cycle.
 ``laser_dac_load_o`` is asserted in every tick in which ``laser_dac_word_o``
 takes a value. Apply runs LAS_SRV once with the cleared ``A_l``, so new bias
@@ -355,11 +359,27 @@ loss of lock takes effect at the end of that pattern: ``UNLOCK`` is raised, i
 and d are restored from the last-good registers (which discards the DRIFT of
 that pattern with them), P is set to 0 and y to i. The next mode is HOLDOVER
 when ``CTRL.AUTO_HOLD`` is set, else SWEEP when ``CTRL.AUTO_SWEEP`` is set,
-else ACQUIRE. Entry to LOCKED and every LOCKED update that passes the lock test
-copy i and d (after the update) into the last-good registers, so a loss of
-lock never restores a value older than the current lock. Both counters clear
+else ACQUIRE. Every LOCKED update that passes the lock test copies i and d
+into the last-good registers as SERVO leaves them, before that pattern's
+DRIFT, and entry to LOCKED copies them after the fold, so a loss of lock never
+restores a value older than the current lock. Both counters clear
 on every mode change. A mode command that takes effect at the same boundary
 wins, and then there is no restore and no ``UNLOCK``.
+
+The detector sees only e, so a step of the line or of the oscillator is taken
+for a loss of lock only when ``|e| > UNLOCK_THR`` in ``UNLOCK_CNT``
+consecutive updates. These updates do not integrate, so until then y follows
+the step by the proportional term alone, and the first update with
+``|e| <= UNLOCK_THR`` clears the count and lets i follow the step. A step past
+two fringe half-widths, where the error has its unstable zero, is then
+followed onto the neighbouring fringe, and the servo stays LOCKED there. A
+step of three half-widths therefore loses lock only when each of the first
+``UNLOCK_CNT`` updates after it finds ``|e| > UNLOCK_THR``, the later ones
+with the step reduced only by the proportional term of the update before. The
+loop test ``sweep_step`` (``make test``) requires the loss, a sweep and
+relock on the central fringe after such a step with ``UNLOCK_CNT`` 2,
+``UNLOCK_THR`` at the error of a quarter half-width and a proportional gain
+of 0.3 (Kp times the error slope at the lock point).
 
 Holdover. Entry raises ``HOLDOVER`` and folds the proportional term into the
 integrator, so y does not step. From then on only DRIFT runs, which gives ``y = i``. Holdover is
@@ -376,7 +396,12 @@ follows loss of lock, i, d and y come from the last-good restore. Candidate offs
 ``SWEEP_CFG.SPAN``). Each candidate is held for ``SWEEP_CFG.DWELL`` valid
 patterns, so dropped patterns are repeated at the same offset, and the levels
 of its valid patterns are summed (36 bits, saturating). The candidate with the
-largest sum wins; on equal sums the earlier candidate stays. After the last
+largest sum wins; on equal sums the earlier candidate stays. An apply during
+SWEEP does not restart the search. Each later magnitude is the one before
+plus the new ``SWEEP_STEP``, each dwell, the present one included, ends at
+the first valid pattern that brings its count to at least the new ``DWELL``,
+and the sweep ends after the first candidate whose place in the order,
+counted from 0, is at least twice the new ``SPAN``. After the last
 candidate, when the best sum is at least ``SWEEP_MIN``, ``i = sat33(i + o_best)``,
 ``y = i``, o returns to 0, and the mode becomes ACQUIRE. Otherwise the sweep
 restarts from candidate 0 and ``UNLOCK`` is raised again. Entry to SWEEP and to
@@ -514,8 +539,12 @@ SERVO (``kfl_srv``; Neg: ``CLK_POL``):
 2. ``T0 = floor(ERR_LO x Kp / 2^18)``
 3. ``T0 = T0 + ERR_HI x Kp``
 4. ``PTERM = floor(T0 / 2^(kp - 18))``
-5. to 7. the same with Ki into ``ITERM``
-8. to 10. the same with Kd into ``GTERM``
+5. ``T0 = floor(ERR_LO x Ki / 2^18)``
+6. ``T0 = T0 + ERR_HI x Ki``
+7. ``ITERM = floor(T0 / 2^(ki - 18))``
+8. ``T0 = floor(ERR_LO x Kd / 2^18)``
+9. ``T0 = T0 + ERR_HI x Kd``
+10. ``GTERM = floor(T0 / 2^(kd - 18))``
 11. ``LOCK_CMP = LOCK_THR - |ERR|`` (flags only; negative fails the lock test)
 12. ``UNLOCK_CMP = UNLOCK_THR - |ERR|`` (flags only; negative fails the unlock
     test)
