@@ -465,7 +465,7 @@ commit is pending).
      - ERR_LO
      - RO
      - 0x0
-     - last e [31:0]
+     - last e [31:0]; in SWEEP, the level of the last valid pattern
    * - 0x11C
      - ERR_HI
      - RO
@@ -577,6 +577,14 @@ A conversion always lies at least CI ticks from the one before it, across
 phases and cycles: C6 and C7 cover the pump, and C2 with C3 cover the gap from
 the last detection sample to the next dark sample.
 
+The bounds on single fields are checked in the tick after the access phase of
+the COMMIT write, without running CHECK. They are C0, C10 to C13,
+``SETTLE >= 1``, ``DARK_LEAD >= 1``, the bounds of N_DET, DET_DELAY, N_LAS
+and LAS_DELAY in C4 and C5, ``SCK_HALF >= 1`` and ``CAPTURE_DELAY >= 2``. A
+commit that fails one of them is refused in that tick, and PENDING clears at
+its end. A commit that fails one of the other conditions is refused when
+CHECK completes, which is when PENDING clears.
+
 Constants
 ---------
 
@@ -658,7 +666,8 @@ When requests meet
    * - two ALU requests in one tick
      - the higher-priority port is granted; the other waits, its valid held
    * - two mode commands at one boundary
-     - STOP, then HOLD, then SWEEP, then GO; the others are dropped
+     - the highest-priority command that applies to the current mode wins
+       (STOP, HOLD, SWEEP, GO), and the others are dropped
    * - a mode command written in the last tick of a pattern
      - it takes effect at the end of the next pattern
    * - a mode command that does not apply to the current mode
