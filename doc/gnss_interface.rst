@@ -216,7 +216,10 @@ at the end of each pulse routine and each close routine, in all modes and
 also when y does not change. In DIGITAL mode the same y becomes the
 increment of the time scale in the load tick. In OSC mode the increment is 0
 and the oscillator follows ``freq_word_o``. y is 48 bits signed with its LSB
-at 2^-52 (fractional frequency), saturated to ±``Y_MAX``. In OFF each
+at 2^-52 (fractional frequency). The frequency step of ACQUIRE and the TRACK
+and HOLDOVER routines saturate the i and y that they compute to ±``Y_MAX``.
+``Y_BIAS`` is taken as written in OFF and at the change to ACQUIRE, and y
+keeps that value until one of these routines writes it. In OFF each
 routine loads ``Y_BIAS`` as it stands in the routine's grant tick, and a write
 of Y_BIAS in OFF reaches ``freq_word_o`` at the next load tick, which is at
 most one slot away. The change from OFF to ACQUIRE sets the servo's y to
@@ -269,7 +272,8 @@ bits read 0 and are ignored on writes. Signed read-only values are two's
 complement and are sign-extended to 32 bits. A signed setting (``DELAY``,
 ``Y_BIAS_HI``, the gain shifts) is stored in its field as written and is not
 sign-extended, and the bits above the field read 0. A write with no byte strobe
-set is accepted and changes nothing, except that it clears a counter.
+set changes nothing, except that it clears a counter, and the refusals of the
+APB4 section still apply to it.
 
 .. list-table::
    :header-rows: 1
@@ -616,6 +620,9 @@ with ``SLEW_RATE`` and ``SLEW_TICKS``. They act as the time-of-day commands
 of Khojak-FLL, given in the Khojak-FLL design specification, section Time of
 day, and each command acts in the tick after its access phase. A slew starts
 at the next load tick, and in OFF the close routine loads once per second.
+The slew word takes ``SLEW_RATE`` in each routine's grant tick, not at the
+command. The update at the end of the tick after the access phase of
+SLEW_STOP is the last to add the slew rate.
 ``STATUS.SLEW_ACTIVE`` reads 1 from tick a + 2 while the slew is armed or
 running. A SLEW_START with ``SLEW_TICKS`` at 0 arms the slew in the same way,
 and at the next load tick the slew is disarmed without starting, the
@@ -925,7 +932,9 @@ Collisions and ordering
        held separately, and one change applies both. A later write of a
        replaces a waiting write of a, and a later write of d replaces a
        waiting write of d. A write of one never replaces a waiting write of
-       the other.
+       the other. A write that reaches the servo in the tick in which a
+       change applies an earlier waiting write of the same value waits for
+       the next change.
    * - ``A_LO``, ``A_HI``, ``D_LO`` or ``D_HI`` written while learning runs
      - PSLVERR, no effect.
    * - ``STEER``, ``TPS``, ``CMD`` or ``SEC_SET`` written while the servo is
