@@ -564,9 +564,9 @@ separately. A later write of a replaces a waiting write of a, and a later
 write of d replaces a waiting write of d, but a write of one never replaces
 a waiting write of the other. One change applies every waiting write, so a
 waiting a and a waiting d are applied in the same tick. A write of a sets a,
-``p = a·2^16``, clears P_SAT, counts a complete window and starts no slope
-chain. A write of d sets d, clears D_SAT and sets LEARNED without an
-interrupt.
+``p = a·2^16``, clears P_SAT, adds one to the window count (WIN_COUNT) and
+starts no slope chain. A write of d sets d, clears D_SAT and sets LEARNED
+without an interrupt.
 
 .. list-table::
    :header-rows: 1
