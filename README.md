@@ -418,7 +418,9 @@ as `METRIC` lines.
   longest loop and holdover runs, whose points the other tests reach.
 - The register file refuses three settings beyond the ranges that the plan
   names as refusals: a gain shift below -16, W outside 2 to 16 and LOS_SLOTS
-  of 0. Y_MAX resets to 0, so y stays 0 until software sets it.
+  of 0. Y_MAX resets to 0. While it stays 0, y is Y_BIAS as written in OFF
+  and from the change to ACQUIRE until the first routine that clamps i or y,
+  which sets y to 0.
 - The LEARNED interrupt, I_SAT and Y_SAT in TRACK and the negative limit of
   p are checked only in the servo's own testbench. The OSC learning test
   settles the oscillator in 64 ticks, 1.6% of its compressed second, so it
