@@ -173,7 +173,7 @@ Each DAC word is driven from a flop and holds between loads. In every tick in
 which a word is loaded its load strobe is 1 for that one tick. A word is
 loaded by every loop update, even when its value does not change, by every
 step of the holdover ramp, on entry to OFF, by every write to the loop's
-``BIAS`` while the loop is OFF, and once in the first tick after the system
+``BIAS`` while the loop is OFF, and once in the second tick after the system
 reset ends. While the system reset is asserted both strobes are 0 and both
 words show 0x8000. The servo section of the design specification gives the
 words of each loop mode. On entry to a ramped HOLD and on leaving it the word
@@ -719,6 +719,6 @@ Collisions and ordering
      - The counter reads 1.
    * - IRQ_RAW write-one-to-clear in the tick a source fires
      - The bit stays 1.
-   * - AUX_EXP or AUX_CH written during a block
+   * - AUX_EXP or AUX_CH changed during a block
      - The block restarts with the new value, and a sample in flight is
        discarded.
