@@ -408,7 +408,9 @@ Phase and frequency detector
 ``kfl_dd_pd`` turns stamps into loop updates. Each crossing delivers a stamp
 as a one-tick pulse, and a stamp is accepted while its channel is enabled and
 the helper domain is ready. An accepted stamp waits in its channel's register
-with a two-bit age that counts the ticks it has waited. Every tick the oldest
+with a two-bit age that counts the ticks it has waited. It stands there from
+the tick after its arrival, and the SP_H, sp_m and COUNT_CLEAR that it meets
+are those of the tick in which it is taken. Every tick the oldest
 waiting stamp is taken, and among stamps of equal age the lowest channel, so
 stamps of one tick are taken REF first and a later stamp never overtakes an
 earlier one. A stamp waits at most NumCh - 1 ticks, far below the shortest
