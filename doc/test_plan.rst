@@ -160,8 +160,8 @@ specification.
    * - servo modes, command priorities, lock detector, loss of lock,
        faults and the sweep search at the servo's own ports
      - Servo, Modes
-     - ``srv_modes``, ``srv_random``, ``srv_random_2``, ``srv_random_block``,
-       ``srv_reset``, ``srv_randinit``
+     - ``srv_modes``, ``srv_cmd_boundary``, ``srv_random``, ``srv_random_2``,
+       ``srv_random_block``, ``srv_reset``, ``srv_randinit``
    * - holdover and the drift integrator
      - Holdover
      - ``holdover_p1``, ``holdover_p4``, ``irq_all``

@@ -74,6 +74,7 @@ module kfl_srv
   kfl_mode_e mode_q;
   kfl_mode_e mode_d;
   kfl_mode_cmd_t pending_q;
+  kfl_mode_cmd_t cmd_due;
   logic boundary;
   logic cmd_hold;
   logic cmd_sweep;
@@ -206,17 +207,20 @@ module kfl_srv
   assign rbus_o.c = rd_data[2];
 
   // mode change at the boundary
+  // commands arrive one tick after their write, so one that arrives in the
+  // boundary tick is decided there together with the held ones
   assign boundary = evt_i.pattern_last || !evt_i.running;
-  assign cmd_hold = pending_q.hold && (mode_q inside {MODE_ACQUIRE, MODE_LOCKED, MODE_SWEEP});
-  assign cmd_sweep = pending_q.sweep && mode_q != MODE_IDLE;
-  assign cmd_go = pending_q.go && (mode_q inside {MODE_IDLE, MODE_HOLDOVER});
+  assign cmd_due = pending_q | cmd_i;
+  assign cmd_hold = cmd_due.hold && (mode_q inside {MODE_ACQUIRE, MODE_LOCKED, MODE_SWEEP});
+  assign cmd_sweep = cmd_due.sweep && mode_q != MODE_IDLE;
+  assign cmd_go = cmd_due.go && (mode_q inside {MODE_IDLE, MODE_HOLDOVER});
 
   always_comb begin
     mode_d  = mode_q;
     loss    = 1'b0;
     restart = 1'b0;
     if (boundary) begin
-      if (pending_q.stop) begin
+      if (cmd_due.stop) begin
         mode_d = MODE_IDLE;
       end else if (cmd_hold) begin
         mode_d = MODE_HOLDOVER;
@@ -242,7 +246,7 @@ module kfl_srv
   end
 
   // a sweep command in sweep starts the search again from candidate 0
-  assign change = boundary && (mode_d != mode_q || (cmd_sweep && !pending_q.stop && !cmd_hold));
+  assign change = boundary && (mode_d != mode_q || (cmd_sweep && !cmd_due.stop && !cmd_hold));
   assign enter_hold = change && mode_d == MODE_HOLDOVER;
   assign enter_sweep = change && mode_d == MODE_SWEEP;
   assign enter_acquire = change && mode_d == MODE_ACQUIRE;
@@ -257,8 +261,8 @@ module kfl_srv
       holdover_q <= 1'b0;
     end else begin
       mode_q <= mode_d;
-      if (boundary) pending_q <= cmd_i;
-      else pending_q <= pending_q | cmd_i;
+      if (boundary) pending_q <= '0;
+      else pending_q <= cmd_due;
       lock_q     <= change && mode_d == MODE_LOCKED;
       unlock_q   <= loss || restart;
       holdover_q <= enter_hold;
@@ -606,6 +610,10 @@ module kfl_srv
 
   a_mode_at_boundary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !boundary |=> $stable(mode_q));
+
+  a_stop_in_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    boundary && cmd_i.stop |=> mode_q == MODE_IDLE && pending_q == '0);
 
   a_hold_no_p :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

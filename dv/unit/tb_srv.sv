@@ -188,8 +188,6 @@ module tb_srv;
   longint settle_until;
   longint boundary_at;
   longint stopped_at;
-  kfl_mode_e stopped_from;
-  int stopped_lag;
   int cur_port;
   areq_t port_q[NumPorts][$];
   bit was_waiting;
@@ -236,7 +234,6 @@ module tb_srv;
   int n_stopped_cmd;
   int n_alt_priority;
   int n_alt_entry;
-  int n_alt_late;
   int n_alt_fault;
   int n_fault_cases;
   int n_priority_cases;
@@ -370,8 +367,6 @@ module tb_srv;
 
   // the model steps over the boundary in the tick of the change; where the outputs
   // differ from its reading, the other readings of the open points are tried
-  kfl_mode_cmd_t late_cmd;
-
   function automatic void model_boundary();
     if (model.next_mode(model.winner(1'b1)) != model.next_mode(model.winner(1'b0)))
       n_priority_cases++;
@@ -381,7 +376,6 @@ module tb_srv;
     if (model.fault_due != model.fault_due_kept) n_fault_cases++;
     snapshot = new model;
     model.boundary(1'b0, 1'b0);
-    if (late_cmd != '0) model.command(late_cmd.go, late_cmd.hold, late_cmd.sweep, late_cmd.stop);
   endfunction
 
   function automatic bit agrees(srv_model m);
@@ -394,26 +388,19 @@ module tb_srv;
     kfl_mode_e prior;
     prior = snapshot.mode;
     if (!agrees(model)) begin
-      for (int k = 1; k < 16; k++) begin
-        if (k[2] && late_cmd == '0) continue;
+      for (int k = 1; k < 8; k++) begin
         trial = new snapshot;
-        if (k[2]) trial.command(late_cmd.go, late_cmd.hold, late_cmd.sweep, late_cmd.stop);
-        trial.boundary(k[0], k[1], k[3]);
-        if (k[2])
-          trial.reading = {trial.reading, trial.reading == "" ? "" : ", ",
-                           "command in the last tick taken at once"};
+        trial.boundary(k[0], k[1], k[2]);
         if (trial.reading != "" && agrees(trial)) begin
           model = trial;
           if (k[0]) n_alt_priority++;
           if (k[1]) n_alt_entry++;
-          if (k[2]) n_alt_late++;
-          if (k[3]) n_alt_fault++;
+          if (k[2]) n_alt_fault++;
           $display("tick %0d: boundary follows the reading '%s'", tick, model.reading);
           break;
         end
       end
     end
-    late_cmd = '0;
     if (model.exp_lock != 0) n_lock++;
     if (prior == MODE_LOCKED && model.exp_unlock != 0) begin
       n_loss++;
@@ -589,9 +576,7 @@ module tb_srv;
       resolve_boundary("after the pattern boundary");
       n_boundaries++;
     end
-    if (stopped_at != 0 && tick == stopped_at - 1 && mode != stopped_from) stopped_lag = 0;
     if (stopped_at == tick) begin
-      if (mode != stopped_from && stopped_lag < 0) stopped_lag = 1;
       model_boundary();
       resolve_boundary("after a command with the sequencer stopped");
       stopped_at = 0;
@@ -671,17 +656,13 @@ module tb_srv;
     end
 
     // commands and the pattern boundary
-    if (cmd != '0 && evt.pattern_last) begin
-      late_cmd = cmd;
-      n_late_cmd++;
-    end else if (cmd != '0) begin
+    // a command seen in a boundary tick takes effect at the end of that tick
+    if (cmd != '0) begin
       model.command(cmd.go, cmd.hold, cmd.sweep, cmd.stop);
+      if (evt.pattern_last) n_late_cmd++;
       if (!evt.running) begin
-        // the unit may act at the end of this tick or the next, the top at the next
-        stopped_at = tick + 2;
-        stopped_from = model.mode;
-        stopped_lag = -1;
-        settle_until = tick + 2;
+        stopped_at = tick + 1;
+        settle_until = tick + 1;
         n_stopped_cmd++;
       end
     end
@@ -718,9 +699,12 @@ module tb_srv;
   cmd_e cmd_q[$];
   int cmd_pos[$];
   cmd_e last_tick_cmd;
+  cmd_e first_tick_cmd;
 
   task automatic next_tick();
+    bit after_last;
     @(negedge clk);
+    after_last = evt.pattern_last;
     evt.cycle_start = 1'b0;
     evt.load = 1'b0;
     evt.dead_start = 1'b0;
@@ -730,6 +714,10 @@ module tb_srv;
     if (cmd_pos.size() > 0 && cmd_pos[0] == pat_tick) begin
       void'(cmd_pos.pop_front());
       cmd = cmd_bits(cmd_q.pop_front());
+    end
+    if (after_last && first_tick_cmd != CMD_NONE) begin
+      cmd = cmd_bits(first_tick_cmd);
+      first_tick_cmd = CMD_NONE;
     end
   endtask
 
@@ -1402,6 +1390,76 @@ module tb_srv;
     configure();
   endtask
 
+  // commands that reach the unit in a boundary tick, in the tick before and in the tick after
+  task automatic mode_is(kfl_mode_e m, string what);
+    if (mode !== m) fail($sformatf("%s: mode %s, expected %s", what, mode.name(), m.name()));
+  endtask
+
+  task automatic test_cmd_boundary();
+    int stopped_before;
+    int late_before;
+    staged.span = 2;
+    staged.dwell = 2;
+    configure();
+
+    // sequencer stopped, every tick a boundary
+    stopped_before = n_stopped_cmd;
+    stop_sequencer(3);
+    stopped_command(CMD_GO);
+    mode_is(MODE_ACQUIRE, "GO with the sequencer stopped");
+    stopped_command(CMD_SWEEP);
+    mode_is(MODE_SWEEP, "SWEEP with the sequencer stopped");
+    stopped_command(CMD_HOLD);
+    mode_is(MODE_HOLDOVER, "HOLD with the sequencer stopped");
+    stopped_command(CMD_GO);
+    mode_is(MODE_ACQUIRE, "GO from HOLDOVER with the sequencer stopped");
+    stopped_command(CMD_STOP);
+    mode_is(MODE_IDLE, "STOP with the sequencer stopped");
+    expect_true(n_stopped_cmd - stopped_before == 5, "stopped commands not seen by the monitor");
+
+    // running, a command in the last tick of a pattern
+    late_before = n_late_cmd;
+    last_tick_cmd = CMD_GO;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_ACQUIRE, "GO in the last tick");
+
+    // a command in the tick after the last one waits a pattern
+    first_tick_cmd = CMD_HOLD;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_ACQUIRE, "HOLD in the tick after the last");
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_HOLDOVER, "HOLD held from the tick after the last");
+
+    // a command in the tick before the last one
+    push_cmd(CMD_GO, 1000000);
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_ACQUIRE, "GO in the tick before the last");
+
+    last_tick_cmd = CMD_SWEEP;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_SWEEP, "SWEEP in the last tick");
+    last_tick_cmd = CMD_HOLD;
+    pattern(1'b1, 1'b1, 0);
+    mode_is(MODE_HOLDOVER, "HOLD in the last tick");
+
+    // a held command and one in the last tick meet at one boundary
+    push_cmd(CMD_GO, 5);
+    last_tick_cmd = CMD_STOP;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_IDLE, "STOP in the last tick over a held GO");
+    push_cmd(CMD_GO, 5);
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_ACQUIRE, "GO held within the pattern");
+    push_cmd(CMD_SWEEP, 5);
+    last_tick_cmd = CMD_HOLD;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_HOLDOVER, "HOLD in the last tick over a held SWEEP");
+    last_tick_cmd = CMD_STOP;
+    pattern(1'b1, 1'b0, 0);
+    mode_is(MODE_IDLE, "STOP in the last tick");
+    expect_true(n_late_cmd - late_before == 6, "commands in the last tick not seen by the monitor");
+  endtask
+
   // reset in the middle of a routine, then the servo starts again from its reset state
   task automatic mid_reset();
     int wait_ticks;
@@ -1419,6 +1477,7 @@ module tb_srv;
     cmd_q.delete();
     cmd_pos.delete();
     last_tick_cmd = CMD_NONE;
+    first_tick_cmd = CMD_NONE;
     repeat (3) @(negedge clk);
     if (mode !== MODE_IDLE || y !== '0 || fint !== '0 || drift !== '0 || err !== '0 ||
         {clear, lock, unlock, holdover, y_sat, i_sat, d_sat, srv_valid} !== '0)
@@ -1429,7 +1488,6 @@ module tb_srv;
     was_waiting = 1'b0;
     boundary_at = -1;
     stopped_at = 0;
-    late_cmd = '0;
     model.reset();
     seen_lock = 0;
     seen_unlock = 0;
@@ -1676,7 +1734,6 @@ module tb_srv;
     settle_until = 0;
     boundary_at = -1;
     stopped_at = 0;
-    stopped_lag = -1;
     cur_port = -1;
     was_waiting = 1'b0;
     pat_wait = 0;
@@ -1685,12 +1742,12 @@ module tb_srv;
     seen_holdover = 0;
     seen_clear = 0;
     last_d_sat = 1'b0;
-    late_cmd = '0;
     d_peak = 0;
     event_min = '{1000, 1000, 1000, 1000};
     event_max = '{-1000, -1000, -1000, -1000};
     prev_addr = '{OP_ZERO, OP_ZERO, OP_ZERO};
     last_tick_cmd = CMD_NONE;
+    first_tick_cmd = CMD_NONE;
     foreach (mode_seen[k]) mode_seen[k] = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "srv_random";
     if (!$value$plusargs("COUNT=%d", count)) count = 500;
@@ -1726,6 +1783,7 @@ module tb_srv;
       "srv_d_sat": test_d_sat();
       "srv_iy_sat": test_iy_sat();
       "srv_modes": test_modes();
+      "srv_cmd_boundary": test_cmd_boundary();
       "srv_random": test_random(count);
       "srv_reset": test_reset(count);
       default: fail($sformatf("unknown test %s", test_name));
@@ -1734,14 +1792,15 @@ module tb_srv;
 
     $display("patterns %0d, SERVO %0d (integrated %0d, above UNLOCK_THR %0d, held at a y limit %0d), DRIFT %0d, SWEEP %0d, WORD %0d",
              n_patterns, n_servo, n_integ, n_blocked_thr, n_blocked_y, n_drift, n_sweep, n_word);
-    $display("boundaries %0d with %0d mode changes, %0d locks, %0d losses of lock, sweeps %0d ended well and %0d failed, %0d stopped commands",
-             n_boundaries, n_mode_changes, n_lock, n_loss, n_sweep_ok, n_sweep_fail, n_stopped_cmd);
+    $display("boundaries %0d with %0d mode changes, %0d locks, %0d losses of lock, sweeps %0d ended well and %0d failed, %0d stopped commands, %0d commands in a last tick",
+             n_boundaries, n_mode_changes, n_lock, n_loss, n_sweep_ok, n_sweep_fail, n_stopped_cmd,
+             n_late_cmd);
     $display("modes seen at boundaries: idle %0d, acquire %0d, locked %0d, holdover %0d, sweep %0d",
              mode_seen[0], mode_seen[1], mode_seen[2], mode_seen[3], mode_seen[4]);
-    $display("open points met: %0d command sets with a priority question, %0d restores of an entry copy, %0d commands in a last tick, %0d fault counts over a mode change",
-             n_priority_cases, n_entry_cases, n_late_cmd, n_fault_cases);
-    $display("other readings taken: %0d priority before applicability, %0d entry copy at the update, %0d last-tick command at once, %0d fault count kept",
-             n_alt_priority, n_alt_entry, n_alt_late, n_alt_fault);
+    $display("open points met: %0d command sets with a priority question, %0d restores of an entry copy, %0d fault counts over a mode change",
+             n_priority_cases, n_entry_cases, n_fault_cases);
+    $display("other readings taken: %0d priority before applicability, %0d entry copy at the update, %0d fault count kept",
+             n_alt_priority, n_alt_entry, n_alt_fault);
     $display("losses of lock with D_SAT set before the restore: %0d, largest |d| at a boundary %0d",
              n_restore_sat, d_peak);
     for (int k = 0; k < 4; k++) begin
@@ -1760,8 +1819,8 @@ module tb_srv;
       fail("the design follows both readings of the fault count");
     $display("METRIC srv_d_sat_rises=%0d srv_d_exact_limit=%0d srv_boundaries_d_max=%0d srv_boundaries_d_min=%0d",
              n_d_sat_rise, n_d_exact_limit, n_d_at_max, n_d_at_min);
-    $display("METRIC srv_boundaries_i_limit=%0d srv_boundaries_y_limit=%0d srv_stopped_lag=%0d srv_resets=%0d srv_wait_ticks=%0d",
-             n_i_at_limit, n_y_at_limit, stopped_lag, n_resets, n_srv_wait);
+    $display("METRIC srv_boundaries_i_limit=%0d srv_boundaries_y_limit=%0d srv_resets=%0d srv_wait_ticks=%0d",
+             n_i_at_limit, n_y_at_limit, n_resets, n_srv_wait);
     if (test_name == "srv_d_sat" && (n_d_sat_rise < 2 || n_d_at_max == 0 || n_d_at_min == 0))
       fail("d did not reach both limits");
     if (sat_mode && n_d_sat_rise == 0) fail("the saturation run never clamped d");
