@@ -523,7 +523,9 @@ commit is pending).
      - slew length in ticks
 
 The saturation bits of STATUS show whether the last write of that quantity was
-clamped (Y_SAT, I_SAT also when the value sits at a limit).
+clamped (Y_SAT, I_SAT also when the value sits at a limit). WORD_SAT is set when
+either clamp of the interrogation word ``sat_u48(sat_u48(nominal + y) + x)``
+acts.
 
 Commit rules
 ------------

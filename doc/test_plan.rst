@@ -84,8 +84,8 @@ Testbenches
    * - ``tb_syn``
      - ``kfl_syn``
      - WORD requests, grants and load ticks on time, late by zero, one and many
-       ticks, and still running at the next boundary, with ``seq_fault_o``
-       and the discarded cycle
+       ticks, and still running at the next boundary, with ``seq_fault_o``,
+       the discarded cycle and the saturation bit of either clamp
    * - ``tb_srv``
      - ``kfl_srv`` with ``kfl_alu``, ``kfl_arb`` and ``kfl_mul``
      - pattern records with errors up to the 36-bit limit, mode commands,
@@ -181,6 +181,9 @@ specification.
    * - synthesizer words and their load tick
      - Synthesizer words, Synthesizer ports
      - ``syn_ontime``, ``edges_2000`` and every ``tb_loop`` test
+   * - WORD_SAT from the clamp of nominal + y, of the sum with x, or both
+     - Synthesizer words, Errors
+     - ``syn_word_sat``
    * - late WORD, discarded cycle and SEQ_FAULT
      - Synthesizer words, Errors
      - ``syn_late``, ``syn_late_inside``

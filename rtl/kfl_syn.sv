@@ -57,6 +57,7 @@ module kfl_syn
   logic [CFG.WordW-1:0] out_next_q;
   logic load_q;
   logic fault_q;
+  logic base_sat_q;
   logic sat_q;
 
   // word request
@@ -118,15 +119,21 @@ module kfl_syn
   end
 
   // next words from the register bus
+  // WORD clamps nominal + y into T0 before it adds x, and the alu flags only the
+  // write in hand, so the T0 flag is kept for the saturation bit of INT_NEXT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_next_q <= '0;
       out_next_q <= '0;
+      base_sat_q <= 1'b0;
       sat_q      <= 1'b0;
     end else if (rbus_i.wr_valid) begin
+      if (rbus_i.wr_addr == OP_T0 && word_q == WORD_RUN) begin
+        base_sat_q <= rbus_i.wr_flags.sat;
+      end
       if (rbus_i.wr_addr == OP_INT_NEXT) begin
         int_next_q <= rbus_i.wr_data[CFG.WordW-1:0];
-        sat_q      <= rbus_i.wr_flags.sat;
+        sat_q      <= rbus_i.wr_flags.sat || base_sat_q;
       end
       if (rbus_i.wr_addr == OP_OUT_NEXT) begin
         out_next_q <= rbus_i.wr_data[CFG.WordW-1:0];
@@ -191,6 +198,11 @@ module kfl_syn
 
   a_word_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_i.load |-> done_seen_q);
+
+  // the T0 flag belongs to the same WORD only while WORD holds the alu
+  a_int_next_in_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rbus_i.wr_valid && rbus_i.wr_addr == OP_INT_NEXT |-> word_q == WORD_RUN);
 `endif
 
 endmodule

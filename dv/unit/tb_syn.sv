@@ -36,10 +36,7 @@ module tb_syn;
   logic out_load;
   logic discard;
   logic seq_fault;
-  // the specification leaves open which write sets the saturation status
-  // verilator lint_off UNUSEDSIGNAL
   logic word_sat;
-  // verilator lint_on UNUSEDSIGNAL
 
   kfl_syn dut (
       .clk_i         (clk),
@@ -106,11 +103,14 @@ module tb_syn;
   // behavioural alu
   bit busy;
   longint done_tick;
+  longint base_write_tick;
   longint int_write_tick;
   longint out_write_tick;
   longint owner_cycle;
   logic [47:0] int_value;
   logic [47:0] out_value;
+  bit base_sat;
+  bit int_sat;
   longint handshakes;
   bit request_pending;
   longint granted_cycle;
@@ -127,6 +127,9 @@ module tb_syn;
   int discard_pulses;
   int fault_pulses;
   bit assertion_off;
+  bit exp_word_sat;
+  bit next_word_sat;
+  longint word_sat_tick;
 
   // results
   int ontime_cycles;
@@ -134,6 +137,7 @@ module tb_syn;
   int runover_cycles;
   int limit_cycles;
   int neg_seen[2];
+  int sat_seen[4];
 
   function automatic bit owned(kfl_opnd_e addr);
     return addr inside {OP_INT_NEXT, OP_OUT_NEXT};
@@ -232,10 +236,19 @@ module tb_syn;
     bus.rd_a = random_addr($urandom_range(3, 0) == 0);
     bus.rd_b = random_addr($urandom_range(3, 0) == 0);
     bus.rd_c = random_addr($urandom_range(3, 0) == 0);
-    if (busy && tick == int_write_tick) begin
+    bus.wr_flags = 4'($urandom());
+    if (busy && tick == base_write_tick) begin
+      bus.wr_valid = 1'b1;
+      bus.wr_addr  = OP_T0;
+      bus.wr_data  = random_word();
+      bus.wr_flags.sat = base_sat;
+    end else if (busy && tick == int_write_tick) begin
       bus.wr_valid = 1'b1;
       bus.wr_addr  = OP_INT_NEXT;
       bus.wr_data  = int_value;
+      bus.wr_flags.sat = int_sat;
+      next_word_sat = base_sat || int_sat;
+      word_sat_tick = tick + 1;
     end else if (busy && tick == out_write_tick) begin
       bus.wr_valid = 1'b1;
       bus.wr_addr  = OP_OUT_NEXT;
@@ -245,11 +258,11 @@ module tb_syn;
       bus.wr_addr  = OP_SLEW_NEXT;
       bus.wr_data  = random_word();
     end else if ($urandom_range(3, 0) == 0) begin
+      // the alu writes only WORD's own results while WORD runs
       bus.wr_valid = 1'b1;
-      bus.wr_addr  = random_addr(1'b0);
-      bus.wr_data  = random_word();
+      do bus.wr_addr = random_addr(1'b0); while (busy && bus.wr_addr == OP_T0);
+      bus.wr_data = random_word();
     end
-    bus.wr_flags = 4'($urandom());
     rbus_req = bus;
   endtask
 
@@ -261,12 +274,18 @@ module tb_syn;
     done_tick = tick + longint'(latency);
     gap = $urandom_range(2, 0);
     out_write_tick = done_tick - 1 - longint'(gap);
-    if (out_write_tick < tick + 2) out_write_tick = tick + 2;
+    if (out_write_tick < tick + 3) out_write_tick = tick + 3;
     gap = $urandom_range(2, 0);
     int_write_tick = out_write_tick - 1 - longint'(gap);
-    if (int_write_tick < tick + 1) int_write_tick = tick + 1;
+    if (int_write_tick < tick + 2) int_write_tick = tick + 2;
+    gap = $urandom_range(2, 0);
+    base_write_tick = int_write_tick - 1 - longint'(gap);
+    if (base_write_tick < tick + 1) base_write_tick = tick + 1;
     int_value = random_word();
     out_value = random_word();
+    if (test_name == "syn_word_sat") {base_sat, int_sat} = 2'(handshakes);
+    else {base_sat, int_sat} = 2'($urandom());
+    sat_seen[{base_sat, int_sat}]++;
     owner_cycle = cycle_index;
     busy = 1'b1;
     req_ready = 1'b1;
@@ -346,6 +365,9 @@ module tb_syn;
            ));
     if (int_word !== exp_int_word)
       fail($sformatf("syn_int_word_o %h, expected %h", int_word, exp_int_word));
+    if (tick == word_sat_tick) exp_word_sat = next_word_sat;
+    if (word_sat !== exp_word_sat)
+      fail($sformatf("word_sat_o %b, expected %b", word_sat, exp_word_sat));
     if (out_word !== exp_out_word)
       fail($sformatf("syn_out_word_o %h, expected %h", out_word, exp_out_word));
 
@@ -505,7 +527,11 @@ module tb_syn;
     assertion_off = 1'b0;
     exp_int_word = '0;
     exp_out_word = '0;
+    exp_word_sat = 1'b0;
+    next_word_sat = 1'b0;
+    word_sat_tick = -1;
     neg_seen = '{0, 0};
+    sat_seen = '{0, 0, 0, 0};
     prev_rd = '{OP_ZERO, OP_ZERO, OP_ZERO};
     ontime_cycles = 0;
     late_cycles = 0;
@@ -539,6 +565,7 @@ module tb_syn;
     repeat (20) @(negedge clk);
     case (test_name)
       "syn_ontime": run_ontime(cycles);
+      "syn_word_sat": run_ontime(cycles);
       "syn_late": run_late(cycles);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -549,6 +576,9 @@ module tb_syn;
         ontime_cycles, late_cycles, limit_cycles, runover_cycles);
     $display("requests: %0d granted, %0d ticks with Neg set, %0d without", handshakes, neg_seen[1],
              neg_seen[0]);
+    $display("WORD clamps: %0d neither, %0d outer only, %0d inner only, %0d both", sat_seen[0],
+             sat_seen[1], sat_seen[2], sat_seen[3]);
+    if (test_name == "syn_word_sat" && sat_seen[2] == 0) fail("no WORD clamped the inner sum alone");
     if (test_name == "syn_ontime" && late_cycles != 0) fail("late cycles in the on-time test");
     if (test_name == "syn_late" && late_cycles == 0) fail("the late test produced no late cycle");
     if (test_name == "syn_late" && runover != 0 && runover_cycles == 0)
