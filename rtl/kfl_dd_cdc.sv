@@ -132,22 +132,29 @@ module kfl_dd_cdc #(
 
   // progress of each side, counted in its own edges
   // The reset is also sampled in each sequence, because disable iff reads it unsampled and
-  // lets an attempt start at the edge that releases it.
+  // lets an attempt start at the edge that releases it. The synchronizers' simulation model of
+  // metastability can add one edge to each bound.
+`ifdef KFL_SYNC_JITTER
+  localparam int unsigned SettleEdges = 1;
+`else
+  localparam int unsigned SettleEdges = 0;
+`endif
+
   a_request_served :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !src_rst_ni)
-    (dst_rst_ni && src_req_q && !dst_ack_q) [* 3] |=> dst_valid_o);
+    (dst_rst_ni && src_req_q && !dst_ack_q) [* 3 + SettleEdges] |=> dst_valid_o);
 
   a_ack_released :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
-    (dst_rst_ni && !src_req_q) [* 3] |=> !dst_req && !dst_ack_q);
+    (dst_rst_ni && !src_req_q) [* 3 + SettleEdges] |=> !dst_req && !dst_ack_q);
 
   a_ack_high_seen :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
-    (src_rst_ni && dst_ack_q) [* 2] |=> src_ack);
+    (src_rst_ni && dst_ack_q) [* 2 + SettleEdges] |=> src_ack);
 
   a_ack_low_seen :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
-    (src_rst_ni && !dst_ack_q) [* 2] |=> !src_ack);
+    (src_rst_ni && !dst_ack_q) [* 2 + SettleEdges] |=> !src_ack);
 
   a_req_released :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_ack |=> !src_req_q);
