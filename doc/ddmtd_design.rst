@@ -462,10 +462,14 @@ A channel is lost while it is disabled, the helper domain reports LOS for it,
 the helper domain is not ready or HELPER_LOST is set. The rise of that level
 clears the history bit, drops a waiting stamp of the channel, and for REF
 clears the valid bit. ``loss_o`` carries the lost levels of REF and FB one tick
-later, and the search pulses are edges of the synchronized LOS toggle while
-the channel's own LOS is 1. Toggle edges are ignored until the helper domain
-has been ready for one tick, so the synchronizers' reset values never make a
-pulse.
+later. A search pulse is given in the tick after an edge of the synchronized
+LOS toggle when the channel's own LOS is 1 and the helper domain is ready in
+that tick. The LOS level, the toggle and the ready level pass separate
+synchronizer bits, which can arrive a tick apart, so by then every bit that
+changed at the same helper edge as the toggle has arrived. The first expiry
+of a loss therefore gives its pulse, and the toggle's fall at a helper-domain
+reset gives none. Toggle edges are ignored until the helper domain has been
+ready for one tick, so the synchronizers' reset values never make a pulse.
 
 Each loop has a one-deep update queue. An update is loaded when the queue is
 empty or is being emptied in the same tick, and is otherwise dropped. The

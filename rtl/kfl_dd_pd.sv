@@ -474,7 +474,11 @@ module kfl_dd_pd
   end
 
   // loss outputs and events
+  // The toggle and the LOS level cross through separate synchronizer bits that can land a tick
+  // apart. A toggle edge is therefore judged in the tick after it, when a LOS rise or a
+  // helper-domain reset launched with it has arrived.
   logic [NumCh-1:0] toggle_q;
+  logic [NumWatch-1:0] toggle_edge_q;
   logic [NumWatch-1:0] search;
   logic helper_lost_prev_q;
   loss_t loss_q;
@@ -482,8 +486,7 @@ module kfl_dd_pd
 
   always_comb begin
     for (int unsigned ch = 0; ch < NumWatch; ch++) begin
-      search[ch] = (los_toggle_i[ch] != toggle_q[ch]) && los_i[ch] && ch_en[ch]
-          && helper_ready_i && helper_ready_q;
+      search[ch] = toggle_edge_q[ch] && los_i[ch] && ch_en[ch] && helper_ready_i;
     end
   end
 
@@ -492,6 +495,7 @@ module kfl_dd_pd
       lost_q <= '1;
       ch_en_q <= '0;
       toggle_q <= '0;
+      toggle_edge_q <= '0;
       helper_ready_q <= 1'b0;
       helper_lost_prev_q <= 1'b0;
       loss_q <= '0;
@@ -502,6 +506,9 @@ module kfl_dd_pd
       lost_q <= lost;
       ch_en_q <= ch_en;
       toggle_q <= los_toggle_i;
+      for (int unsigned ch = 0; ch < NumWatch; ch++) begin
+        toggle_edge_q[ch] <= los_toggle_i[ch] != toggle_q[ch] && helper_ready_i && helper_ready_q;
+      end
       helper_ready_q <= helper_ready_i;
       helper_lost_prev_q <= helper_lost_q;
       loss_q.ref_lost <= lost[ChRef];
