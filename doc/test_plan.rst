@@ -473,6 +473,13 @@ Tests are in ``dv/tests/dd_top.list`` and run with ``--block dd``. Unless a
 line says otherwise the input clocks are at 125 MHz, N = 2^10, GLITCH is 8
 and there is no jitter.
 
+Simulation has no metastability. A line that passes ``+define+KFL_SYNC_JITTER``
+compiles every ``kfl_sync`` with a model of it, in which a first-stage bit
+whose input has changed settles at that edge or, by a random draw from the
+run's seed, at the next one. The progress assertions of ``kfl_dd_cdc`` then
+allow one more edge for each synchronizer. The coverage build takes no
+defines, so such a line runs there without the model.
+
 .. list-table::
    :header-rows: 1
 
@@ -551,6 +558,16 @@ and there is no jitter.
        BIAS + avg / 2^24, with avg as M_AVG reads it in HOLD, ramp loads
        exactly HOLD_STEP ticks apart, M_MODE FREQ from the tick after the
        strobe of the load that reaches the target, relock
+   * - search while REF is lost, with helper-domain resets in LOS
+     - Search, Loss of signal
+     - ``dd_search_steps``
+     - HELPER in FREQ with REF stopped, LOS_BEATS 2 and the metastability
+       model on: in each of nine rounds of three LOS times exactly three
+       search steps, the k-th within 64 helper cycles after the last REF
+       stamp plus k·LOS_BEATS·N in the first round, or within 256 after the
+       helper reset release plus k·LOS_BEATS·N in the others, none during a
+       helper-domain reset taken after the third expiry with REF in LOS, and
+       HELPER in FREQ with REF's LOS bit set at the end of each round
    * - D4, system reset alone mid-traffic, one dropped beat while locked
      - Collisions and ordering
      - ``dd_system_reset``, ``dd_drop_beat``

@@ -212,6 +212,7 @@ module tb_dd;
   } load_s;
 
   load_s main_loads[$];
+  longint helper_load_edges[$];
 
   // dac monitors
   int dac_h_loads;
@@ -238,6 +239,7 @@ module tb_dd;
     if (reset_edges > 1 && (dac_h_load !== 1'b0 || dac_m_load !== 1'b0)) fail("DAC strobe during the system reset");
     if (dac_h_load === 1'b1) begin
       dac_h_loads++;
+      helper_load_edges.push_back(helper_edges);
       if (verbose) $display("HELPER DAC load 0x%04h at tick %0d", dac_h_word, tick);
       if (helper_vcxo) helper_osc.load(dac_h_word);
       dac_load(0, dac_h_word);
@@ -2007,6 +2009,83 @@ module tb_dd;
     $display("METRIC ref_back_mid_ramp_largest_step=%0d relock_beats=%0d", largest, lock_beats);
   endtask
 
+  // HELPER in FREQ with REF stopped takes one search step per LOS time, counted
+  // from the last stamp and from each run restart after a helper-domain reset.
+  // Each reset comes after the third expiry, with REF in LOS and its toggle at 1.
+  task automatic check_search_steps(input int round, input longint from_edge, input longint start_edge,
+                                    input longint margin, inout longint latest);
+    longint steps[$];
+    longint los_cycles;
+    longint due;
+    los_cycles = longint'(los_beats) * beat_cycles();
+    foreach (helper_load_edges[k]) begin
+      if (helper_load_edges[k] >= from_edge) steps.push_back(helper_load_edges[k]);
+    end
+    helper_load_edges.delete();
+    if (steps.size() != 3) begin
+      fail($sformatf("round %0d: %0d search steps from helper edge %0d to %0d, 3 expected", round, steps.size(),
+                     from_edge, helper_edges));
+    end
+    for (int k = 0; k < steps.size() && k < 3; k++) begin
+      due = start_edge + longint'(k + 1) * los_cycles;
+      if (steps[k] < due || steps[k] > due + margin) begin
+        fail($sformatf("round %0d: search step %0d at helper edge %0d, due from %0d to %0d", round, k + 1,
+                       steps[k], due, due + margin));
+      end
+      if (steps[k] - due > latest) latest = steps[k] - due;
+    end
+  endtask
+
+  task automatic test_search_steps(input int rounds);
+    localparam longint StampMargin = 64;
+    localparam longint ReleaseMargin = 256;
+    longint los_cycles;
+    longint start_edge;
+    longint from_edge;
+    longint margin;
+    longint latest;
+    logic [31:0] status;
+    int jitter_on;
+    los_beats = 2;
+    los_cycles = longint'(los_beats) * beat_cycles();
+    default_loop(0, 0.5);
+    loop_cfg[0].search = 100;
+    set_tag_cfg(4'b0001, nexp, glitch, los_beats);
+    program_loop(0, 1'b0);
+    start_tagging();
+
+    // REF stops in the low half of a beat, and HELPER starts in FREQ without an update
+    while (!(channel_phase(ChRef) > 0.55 && channel_phase(ChRef) < 0.6)) @(posedge clk_dmtd);
+    blank[ChRef] = 1'b1;
+    start_edge = last_close[ChRef];
+    wait_helper_edges(beat_cycles() / 4);
+    reg_write(LoopBase[0] + LoopCtrl, 32'h1);
+    from_edge = helper_edges;
+    margin = StampMargin;
+    latest = 0;
+    helper_load_edges.delete();
+
+    for (int round = 0; round <= rounds; round++) begin
+      wait_helper_edges(start_edge + 3 * los_cycles + los_cycles / 2 - helper_edges);
+      check_search_steps(round, from_edge, start_edge, margin, latest);
+      reg_read(RegStatus, status);
+      if (loop_mode(status, 0) != int'(LOOP_FREQ) || !status[StatusLos]) begin
+        fail($sformatf("round %0d: STATUS 0x%08h, HELPER in FREQ with REF in LOS expected", round, status));
+      end
+      if (round == rounds) break;
+      from_edge = helper_edges;
+      helper_reset(40);
+      start_edge = release_edge;
+      margin = ReleaseMargin;
+    end
+    jitter_on = 0;
+`ifdef KFL_SYNC_JITTER
+    jitter_on = 1;
+`endif
+    $display("METRIC search_rounds=%0d los_cycles=%0d latest_step_after_expiry=%0d sync_jitter=%0d", rounds + 1,
+             los_cycles, latest, jitter_on);
+  endtask
+
   task automatic run_test();
     int beats;
     int steps;
@@ -2099,6 +2178,13 @@ module tb_dd;
       "ref_back_mid_ramp": begin
         cycle_budget = 1600 * beat_cycles() * 4;
         test_ref_back_mid_ramp();
+      end
+      "search_steps": begin
+        int rounds;
+        rounds = 8;
+        void'($value$plusargs("ROUNDS=%d", rounds));
+        cycle_budget = longint'(rounds + 2) * 16 * beat_cycles() * 4;
+        test_search_steps(rounds);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
