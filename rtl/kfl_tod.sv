@@ -278,8 +278,6 @@ module kfl_tod
   end
 
   // 1pps
-  // Without a step a wrap leaves 0 or 1 ticks past the second, so bit 0 of
-  // the wrapped count tells whether r < 1.
   logic pps_q;
   logic [TodW-1:0] pps_left_q;
   logic [FineW-1:0] pps_fine_q;
@@ -292,7 +290,7 @@ module kfl_tod
     end else if (fire) begin
       pps_q <= ctrl_i.pps_width != '0;
       pps_left_q <= ctrl_i.pps_width;
-      pps_fine_q <= ahead[0] ? '0 : ~frac_now[FracW-1-:FineW];
+      pps_fine_q <= ahead[TodW-1:0] == '0 ? ~frac_now[FracW-1-:FineW] : '0;
     end else if (pps_left_q != '0) begin
       pps_q <= pps_left_q != LastTick;
       pps_left_q <= count_down(pps_left_q);
