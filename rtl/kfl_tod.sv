@@ -309,19 +309,23 @@ module kfl_tod
   end
 
 `ifndef SYNTHESIS
-  // pulse length from the wrap, counted independently of pps_left_q
-  logic [TodW-1:0] high_count_q;
+  // ticks since the last wrap, counted independently of pps_left_q
+  // The count saturates at the largest width, which the pulse never outlasts.
+  logic fired_q;
+  logic [TodW-1:0] since_fire_q;
   logic [TodW-1:0] width_at_fire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_count_q <= '0;
+      fired_q <= 1'b0;
+      since_fire_q <= '0;
       width_at_fire_q <= '0;
     end else if (fire) begin
-      high_count_q <= '0;
+      fired_q <= 1'b1;
+      since_fire_q <= '0;
       width_at_fire_q <= ctrl_i.pps_width;
-    end else if (pps_o) begin
-      high_count_q <= high_count_q + 1'b1;
+    end else if (since_fire_q != '1) begin
+      since_fire_q <= since_fire_q + 1'b1;
     end
   end
 
@@ -346,7 +350,7 @@ module kfl_tod
 
   a_pps_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $fell(pps_o) |-> $past(high_count_q) + 1'b1 == width_at_fire_q);
+    pps_o == (fired_q && since_fire_q < width_at_fire_q));
 
   a_pps_after_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
