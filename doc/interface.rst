@@ -670,7 +670,8 @@ When requests meet
    * - TOD_STEP and a wrap in one update
      - both apply; a wrap in the step's update emits no 1PPS
    * - TOD_SEC write and a wrap in one update
-     - the seconds count is the written value
+     - the strobed lanes of the seconds count take the written value, and the
+       others keep the wrap
    * - SLEW_START while a slew runs
      - the slew restarts at the next ``load`` with the new rate and length
    * - TPS written below the current tick count

@@ -206,9 +206,7 @@ module kfl_reg
   logic [FineW-1:0] step_fine_q;
   logic [TodW-1:0] slew_rate_q;
   logic [TodW-1:0] slew_ticks_q;
-  logic [TodW-1:0] sec_value_q;
   kfl_mode_cmd_t mode_cmd_q;
-  logic sec_load_q;
   logic tod_step_q;
   logic slew_start_q;
   logic slew_stop_q;
@@ -411,8 +409,6 @@ module kfl_reg
       tod_step_q   <= 1'b0;
       slew_start_q <= 1'b0;
       slew_stop_q  <= 1'b0;
-      sec_load_q   <= 1'b0;
-      sec_value_q  <= '0;
     end else begin
       mode_cmd_q.go <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdGo];
       mode_cmd_q.hold <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdHold];
@@ -421,10 +417,6 @@ module kfl_reg
       tod_step_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdTodStep];
       slew_start_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStart];
       slew_stop_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStop];
-      sec_load_q <= write_ok && index == IdxTodSec;
-      if (write_ok && index == IdxTodSec) begin
-        sec_value_q <= merge(tod_stat_i.sec, apb_i.pwdata, lane_mask);
-      end
     end
   end
 
@@ -620,8 +612,9 @@ module kfl_reg
   always_comb begin
     tod_ctrl_o.tps = tps_q;
     tod_ctrl_o.pps_width = pps_width_q;
-    tod_ctrl_o.sec_load = sec_load_q;
-    tod_ctrl_o.sec_value = sec_value_q;
+    tod_ctrl_o.sec_load = write_ok && index == IdxTodSec;
+    tod_ctrl_o.sec_value = apb_i.pwdata;
+    tod_ctrl_o.sec_keep = ~lane_mask;
     tod_ctrl_o.step = tod_step_q;
     tod_ctrl_o.step_ticks = step_ticks_q;
     tod_ctrl_o.step_fine = step_fine_q;

@@ -250,6 +250,11 @@ module kfl_tod
     end
   end
 
+  // bits of a seconds load, the others follow the update
+  logic [TodW-1:0] sec_write;
+
+  assign sec_write = ctrl_i.sec_load ? ~ctrl_i.sec_keep : '0;
+
   assign wrap_ahead = !ahead[PosW-1];
   assign wrap_behind = ctrl_i.step && stay[PosW-1];
   assign fire = wrap_ahead && !ctrl_i.step;
@@ -267,12 +272,14 @@ module kfl_tod
         ticks_q <= stay[TodW-1:0];
       end
 
-      if (ctrl_i.sec_load) begin
-        sec_q <= ctrl_i.sec_value;
-      end else if (wrap_ahead) begin
-        sec_q <= sec_up;
-      end else if (wrap_behind) begin
-        sec_q <= sec_down;
+      for (int i = 0; i < TodW; i++) begin
+        if (sec_write[i]) begin
+          sec_q[i] <= ctrl_i.sec_value[i];
+        end else if (wrap_ahead) begin
+          sec_q[i] <= sec_up[i];
+        end else if (wrap_behind) begin
+          sec_q[i] <= sec_down[i];
+        end
       end
     end
   end

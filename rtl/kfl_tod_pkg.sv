@@ -12,6 +12,7 @@ package kfl_tod_pkg;
     logic [TodTickW-1:0] pps_width;
     logic sec_load;
     logic [TodTickW-1:0] sec_value;
+    logic [TodTickW-1:0] sec_keep;
     logic step;
     logic [TodTickW-1:0] step_ticks;
     logic [TodFineW-1:0] step_fine;
