@@ -397,7 +397,8 @@ WORD runs at every cycle boundary and computes:
   outside SWEEP and the sweep offset o in SWEEP;
 * output correction word ``y``, as a 48-bit two's complement value, so it never
   carries Δ;
-* the slewed time increment ``y + s_slew`` for ``kfl_tod``.
+* the slew word ``y``, to which the time-of-day path adds the slew rate
+  (section Time of day).
 
 The word LSB is the y LSB, 2^-52 of the carrier frequency. ``sat_u48`` clamps
 to 0 .. 2^48-1. Both ports load together in the port load tick with one-tick
@@ -485,7 +486,7 @@ WORD (``kfl_syn``; Neg: w < 0 outside SWEEP):
 2. ``INT_NEXT = sat_u48(T0 + (Neg ? -DETUNE : DETUNE))``; ``kfl_srv`` returns
    Δ (unsigned) outside SWEEP and the offset o (signed) in SWEEP.
 3. ``OUT_NEXT = sat48(Y)``
-4. ``SLEW_NEXT = sat48(Y + SLEW_RATE)``
+4. ``SLEW_NEXT = sat48(Y)``
 
 CLK_WIN (``kfl_lia``; Neg: w < 0; First: step 0; Close: step 3 of a valid
 pattern; Aux: SWEEP):

@@ -97,7 +97,7 @@ module kfl_alu
     '{dst: OP_INT_NEXT, a: OP_DETUNE, b: OP_ZERO, c: OP_T0, c_unsigned: 1'b1, sign: SignFlag,
       range: RangeU48, default: '0},
     '{dst: OP_OUT_NEXT, a: OP_Y, b: OP_ZERO, c: OP_ZERO, default: '0},
-    '{dst: OP_SLEW_NEXT, a: OP_SLEW_RATE, b: OP_ZERO, c: OP_Y, last: 1'b1, default: '0},
+    '{dst: OP_SLEW_NEXT, a: OP_Y, b: OP_ZERO, c: OP_ZERO, last: 1'b1, default: '0},
 
     // CLK_WIN
     '{dst: OP_T0, a: OP_WIN_DARK, b: OP_N_DET, c: OP_WIN_SUM, mul: 1'b1, sign: SignMinus,

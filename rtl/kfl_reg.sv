@@ -29,6 +29,7 @@ module kfl_reg
     output kfl_ctrl_t                  ctrl_o,
     output kfl_mode_cmd_t              mode_cmd_o,
     output kfl_tod_ctrl_t              tod_ctrl_o,
+    output logic          [TodW-1:0]   slew_rate_o,
     output logic                       armed_o,
     output logic                       cfg_err_o,
     output logic                       chk_req_valid_o,
@@ -206,6 +207,7 @@ module kfl_reg
   logic [FineW-1:0] step_fine_q;
   logic [TodW-1:0] slew_rate_q;
   logic [TodW-1:0] slew_ticks_q;
+  logic [TodW-1:0] slew_rate_start_q;
   kfl_mode_cmd_t mode_cmd_q;
   logic tod_step_q;
   logic slew_start_q;
@@ -403,6 +405,10 @@ module kfl_reg
   end
 
   // command pulses, shown in the tick after the access
+  logic slew_start_write;
+
+  assign slew_start_write = cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStart];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_cmd_q   <= '0;
@@ -415,8 +421,17 @@ module kfl_reg
       mode_cmd_q.sweep <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdSweep];
       mode_cmd_q.stop <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdStop];
       tod_step_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdTodStep];
-      slew_start_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStart];
+      slew_start_q <= slew_start_write;
       slew_stop_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStop];
+    end
+  end
+
+  // slew rate, latched at the start command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slew_rate_start_q <= '0;
+    end else if (slew_start_write) begin
+      slew_rate_start_q <= slew_rate_q;
     end
   end
 
@@ -623,6 +638,8 @@ module kfl_reg
     tod_ctrl_o.slew_ticks = slew_ticks_q;
   end
 
+  assign slew_rate_o = slew_rate_start_q;
+
   // register-bus operands
   // The table spans every 7-bit address, so a read of another owner's operand
   // finds a zero entry.
@@ -648,7 +665,6 @@ module kfl_reg
     operand_table[OP_SWEEP_MIN] = {
       {(AluW - DataW) {shadow_q[StSweepMin][DataW-1]}}, shadow_q[StSweepMin]
     };
-    operand_table[OP_SLEW_RATE] = {{(AluW - DataW) {slew_rate_q[DataW-1]}}, slew_rate_q};
     operand_table[OP_STG_GUARD] = AluW'(stage_q[StGuard][DurW-1:FineW]);
     operand_table[OP_STG_PUMP] = AluW'(stage_q[StPump][DurW-1:FineW]);
     operand_table[OP_STG_DARK] = AluW'(stage_q[StDark][DurW-1:FineW]);

@@ -84,7 +84,8 @@ module kfl_top
   kfl_rbus_rsp_t rbus_lia;
   kfl_rbus_rsp_t rbus_srv;
   kfl_rbus_rsp_t rbus_syn;
-  logic slew_load;
+  logic [TodW-1:0] slew_rate;
+  logic [WordW-1:0] slew_y_q;
   logic [WordW-1:0] slew_word;
   kfl_rbus_rsp_t rbus_reg;
 
@@ -149,6 +150,7 @@ module kfl_top
     .ctrl_o        (ctrl),
     .mode_cmd_o    (mode_cmd),
     .tod_ctrl_o    (tod_ctrl),
+    .slew_rate_o   (slew_rate),
     .armed_o       (armed),
     .cfg_err_o     (cfg_err_evt),
     .chk_req_valid_o(alu_req_valid[AluPortCheck]),
@@ -330,9 +332,19 @@ module kfl_top
     .word_sat_o    (stat.word_sat)
   );
 
-  // the slew increment is written by the alu like any other result
-  assign slew_load = rbus_req.wr_valid && rbus_req.wr_addr == OP_SLEW_NEXT;
-  assign slew_word = rbus_req.wr_data[WordW-1:0];
+  // slew increment
+  // The rate latched at SLEW_START is added here rather than in WORD, so that a command made
+  // after WORD still reaches the load of that cycle. WORD writes y to SLEW_NEXT as its last
+  // step, before the load event, so the sum that kfl_tod registers is settled by the port load.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_y_q <= '0;
+    end else if (rbus_req.wr_valid && rbus_req.wr_addr == OP_SLEW_NEXT) begin
+      slew_y_q <= rbus_req.wr_data[WordW-1:0];
+    end
+  end
+
+  assign slew_word = slew_y_q + {{(WordW - TodW) {slew_rate[TodW-1]}}, slew_rate};
 
   kfl_tod #(
     .ctrl_t(kfl_tod_ctrl_t),
@@ -343,7 +355,7 @@ module kfl_top
     .ctrl_i     (tod_ctrl),
     .load_i     (syn_out_load_o),
     .word_i     (syn_out_word_o),
-    .slew_load_i(slew_load),
+    .slew_load_i(1'b1),
     .slew_word_i(slew_word),
     .stat_o     (tod_stat),
     .pps_o     (pps_o),

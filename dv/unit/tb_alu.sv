@@ -357,7 +357,7 @@ module tb_alu;
         push(OP_INT_NEXT, t0 + (neg ? -model[OP_DETUNE] : model[OP_DETUNE]), 0, U48Max, K_VALUE,
              1);
         push(OP_OUT_NEXT, model[OP_Y], -S48Max - 1, S48Max, K_VALUE, 1);
-        push(OP_SLEW_NEXT, model[OP_Y] + model[OP_SLEW_RATE], -S48Max - 1, S48Max, K_VALUE, 1);
+        push(OP_SLEW_NEXT, model[OP_Y], -S48Max - 1, S48Max, K_VALUE, 1);
       end
       R_CLK_WIN: begin
         t0 = model[OP_WIN_SUM] - (aux ? model[OP_WIN_DARK] * model[OP_N_DET] : 0);

@@ -500,7 +500,7 @@ module tb_srv;
     t0 = clamp(nominal + model.y, 0, U48Max);
     exp_int_next = clamp(t0 + (flags[FlagNeg] ? -det : det), 0, U48Max);
     exp_out_next = model.y;
-    exp_slew_next = clamp(model.y + sx(AluW'(shadow.slew_rate), 32), -S48Max - 1, S48Max);
+    exp_slew_next = model.y;
     word_writes = 0;
   endfunction
 
