@@ -437,13 +437,18 @@ step jumps over. A backward step across a boundary makes that boundary recur,
 and it emits its 1PPS again.
 
 Slew. ``CMD.SLEW_START`` arms a slew of rate ``SLEW_RATE`` (signed, LSB 2^-52,
-``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks, latched at the command
-(a length of 0 starts no slew). It starts at the next ``load`` event, where
-``inc`` becomes ``y + s``, and ends after ``SLEW_TICKS`` ticks or at
-``CMD.SLEW_STOP``, where ``inc`` returns to y. SLEW_STOP also cancels an
-armed slew and wins over a SLEW_START in the same write. The increment therefore
-changes only at a ``load`` event and at the end of a slew, so mode changes,
-holdover included, never step the phase.
+``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks, both latched at the command. A
+SLEW_START whose access phase is at least two ticks before a port load tick
+starts at that load, and a later one at the next (a length of 0 starts no
+slew, and a running slew then ends at that load). While the slew runs, ``inc``
+becomes ``y + s`` at every ``load`` event. The sum is registered in every tick
+from the y of the last SLEW_NEXT write and the latched rate, so it is ready in
+the port load tick. The slew ends after ``SLEW_TICKS`` ticks or at
+``CMD.SLEW_STOP``, where ``inc`` returns to y. The update at the end of the
+tick after the access phase of SLEW_STOP is the last to add the slew rate.
+SLEW_STOP also cancels an armed slew and wins over a SLEW_START in the same
+write. The increment therefore changes only at a ``load`` event and at the end
+of a slew, so mode changes, holdover included, never step the phase.
 
 Shared arithmetic
 -----------------
