@@ -382,6 +382,11 @@ module kfl_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
     syn_int_load_o || syn_out_load_o |-> evt.phase == PH_GUARD);
 
+  // the slew sum of a port load is formed from the y of that load
+  a_slew_y_is_load_word :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    syn_out_load_o |-> $past(slew_y_q) == syn_out_word_o);
+
   // The DAC word follows the phase by one tick. It shows HI from the tick after
   // the first PUMP tick and MID again from the tick after the first DARK tick.
   a_dither_in_pump :
