@@ -422,7 +422,8 @@ WORD runs at every cycle boundary and computes:
   outside SWEEP and the sweep offset o in SWEEP;
 * output correction word ``y``, as a 48-bit two's complement value, so it never
   carries Δ;
-* the slewed time increment ``y + s_slew`` for ``kfl_tod``.
+* the slew word ``y``, to which the time-of-day path adds the slew rate
+  (section Time of day).
 
 The word LSB is the y LSB, 2^-52 of the carrier frequency. ``sat_u48`` clamps
 to 0 .. 2^48-1. Both ports load together in the port load tick with one-tick
@@ -461,13 +462,18 @@ step jumps over. A backward step across a boundary makes that boundary recur,
 and it emits its 1PPS again.
 
 Slew. ``CMD.SLEW_START`` arms a slew of rate ``SLEW_RATE`` (signed, LSB 2^-52,
-``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks, latched at the command
-(a length of 0 starts no slew). It starts at the next ``load`` event, where
-``inc`` becomes ``y + s``, and ends after ``SLEW_TICKS`` ticks or at
-``CMD.SLEW_STOP``, where ``inc`` returns to y. SLEW_STOP also cancels an
-armed slew and wins over a SLEW_START in the same write. The increment therefore
-changes only at a ``load`` event and at the end of a slew, so mode changes,
-holdover included, never step the phase.
+``|s| <= SLEW_MAX``) for ``SLEW_TICKS`` ticks, both latched at the command. A
+SLEW_START whose access phase is at least two ticks before a port load tick
+starts at that load, and a later one at the next (a length of 0 starts no
+slew, and a running slew then ends at that load). While the slew runs, ``inc``
+becomes ``y + s`` at every ``load`` event. The sum is registered in every tick
+from the y of the last SLEW_NEXT write and the latched rate, so it is ready in
+the port load tick. The slew ends after ``SLEW_TICKS`` ticks or at
+``CMD.SLEW_STOP``, where ``inc`` returns to y. The update at the end of the
+tick after the access phase of SLEW_STOP is the last to add the slew rate.
+SLEW_STOP also cancels an armed slew and wins over a SLEW_START in the same
+write. The increment therefore changes only at a ``load`` event and at the end
+of a slew, so mode changes, holdover included, never step the phase.
 
 Shared arithmetic
 -----------------
@@ -510,7 +516,7 @@ WORD (``kfl_syn``; Neg: w < 0 outside SWEEP):
 2. ``INT_NEXT = sat_u48(T0 + (Neg ? -DETUNE : DETUNE))``; ``kfl_srv`` returns
    Δ (unsigned) outside SWEEP and the offset o (signed) in SWEEP.
 3. ``OUT_NEXT = sat48(Y)``
-4. ``SLEW_NEXT = sat48(Y + SLEW_RATE)``
+4. ``SLEW_NEXT = sat48(Y)``
 
 CLK_WIN (``kfl_lia``; Neg: w < 0; First: step 0; Close: step 3 of a valid
 pattern; Aux: SWEEP):

@@ -29,6 +29,7 @@ module kfl_reg
     output kfl_ctrl_t                  ctrl_o,
     output kfl_mode_cmd_t              mode_cmd_o,
     output kfl_tod_ctrl_t              tod_ctrl_o,
+    output logic          [TodW-1:0]   slew_rate_o,
     output logic                       armed_o,
     output logic                       cfg_err_o,
     output logic                       chk_req_valid_o,
@@ -206,9 +207,8 @@ module kfl_reg
   logic [FineW-1:0] step_fine_q;
   logic [TodW-1:0] slew_rate_q;
   logic [TodW-1:0] slew_ticks_q;
-  logic [TodW-1:0] sec_value_q;
+  logic [TodW-1:0] slew_rate_start_q;
   kfl_mode_cmd_t mode_cmd_q;
-  logic sec_load_q;
   logic tod_step_q;
   logic slew_start_q;
   logic slew_stop_q;
@@ -405,26 +405,33 @@ module kfl_reg
   end
 
   // command pulses, shown in the tick after the access
+  logic slew_start_write;
+
+  assign slew_start_write = cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStart];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_cmd_q   <= '0;
       tod_step_q   <= 1'b0;
       slew_start_q <= 1'b0;
       slew_stop_q  <= 1'b0;
-      sec_load_q   <= 1'b0;
-      sec_value_q  <= '0;
     end else begin
       mode_cmd_q.go <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdGo];
       mode_cmd_q.hold <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdHold];
       mode_cmd_q.sweep <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdSweep];
       mode_cmd_q.stop <= cmd_write && apb_i.pstrb[0] && apb_i.pwdata[CmdStop];
       tod_step_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdTodStep];
-      slew_start_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStart];
+      slew_start_q <= slew_start_write;
       slew_stop_q <= cmd_write && apb_i.pstrb[1] && apb_i.pwdata[CmdSlewStop];
-      sec_load_q <= write_ok && index == IdxTodSec;
-      if (write_ok && index == IdxTodSec) begin
-        sec_value_q <= merge(tod_stat_i.sec, apb_i.pwdata, lane_mask);
-      end
+    end
+  end
+
+  // slew rate, latched at the start command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slew_rate_start_q <= '0;
+    end else if (slew_start_write) begin
+      slew_rate_start_q <= slew_rate_q;
     end
   end
 
@@ -620,8 +627,9 @@ module kfl_reg
   always_comb begin
     tod_ctrl_o.tps = tps_q;
     tod_ctrl_o.pps_width = pps_width_q;
-    tod_ctrl_o.sec_load = sec_load_q;
-    tod_ctrl_o.sec_value = sec_value_q;
+    tod_ctrl_o.sec_load = write_ok && index == IdxTodSec;
+    tod_ctrl_o.sec_value = apb_i.pwdata;
+    tod_ctrl_o.sec_keep = ~lane_mask;
     tod_ctrl_o.step = tod_step_q;
     tod_ctrl_o.step_ticks = step_ticks_q;
     tod_ctrl_o.step_fine = step_fine_q;
@@ -629,6 +637,8 @@ module kfl_reg
     tod_ctrl_o.slew_stop = slew_stop_q;
     tod_ctrl_o.slew_ticks = slew_ticks_q;
   end
+
+  assign slew_rate_o = slew_rate_start_q;
 
   // register-bus operands
   // The table spans every 7-bit address, so a read of another owner's operand
@@ -655,7 +665,6 @@ module kfl_reg
     operand_table[OP_SWEEP_MIN] = {
       {(AluW - DataW) {shadow_q[StSweepMin][DataW-1]}}, shadow_q[StSweepMin]
     };
-    operand_table[OP_SLEW_RATE] = {{(AluW - DataW) {slew_rate_q[DataW-1]}}, slew_rate_q};
     operand_table[OP_STG_GUARD] = AluW'(stage_q[StGuard][DurW-1:FineW]);
     operand_table[OP_STG_PUMP] = AluW'(stage_q[StPump][DurW-1:FineW]);
     operand_table[OP_STG_DARK] = AluW'(stage_q[StDark][DurW-1:FineW]);

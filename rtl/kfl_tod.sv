@@ -250,6 +250,11 @@ module kfl_tod
     end
   end
 
+  // bits of a seconds load, the others follow the update
+  logic [TodW-1:0] sec_write;
+
+  assign sec_write = ctrl_i.sec_load ? ~ctrl_i.sec_keep : '0;
+
   assign wrap_ahead = !ahead[PosW-1];
   assign wrap_behind = ctrl_i.step && stay[PosW-1];
   assign fire = wrap_ahead && !ctrl_i.step;
@@ -267,19 +272,19 @@ module kfl_tod
         ticks_q <= stay[TodW-1:0];
       end
 
-      if (ctrl_i.sec_load) begin
-        sec_q <= ctrl_i.sec_value;
-      end else if (wrap_ahead) begin
-        sec_q <= sec_up;
-      end else if (wrap_behind) begin
-        sec_q <= sec_down;
+      for (int i = 0; i < TodW; i++) begin
+        if (sec_write[i]) begin
+          sec_q[i] <= ctrl_i.sec_value[i];
+        end else if (wrap_ahead) begin
+          sec_q[i] <= sec_up[i];
+        end else if (wrap_behind) begin
+          sec_q[i] <= sec_down[i];
+        end
       end
     end
   end
 
   // 1pps
-  // Without a step a wrap leaves 0 or 1 ticks past the second, so bit 0 of
-  // the wrapped count tells whether r < 1.
   logic pps_q;
   logic [TodW-1:0] pps_left_q;
   logic [FineW-1:0] pps_fine_q;
@@ -292,7 +297,7 @@ module kfl_tod
     end else if (fire) begin
       pps_q <= ctrl_i.pps_width != '0;
       pps_left_q <= ctrl_i.pps_width;
-      pps_fine_q <= ahead[0] ? '0 : ~frac_now[FracW-1-:FineW];
+      pps_fine_q <= ahead[TodW-1:0] == '0 ? ~frac_now[FracW-1-:FineW] : '0;
     end else if (pps_left_q != '0) begin
       pps_q <= pps_left_q != LastTick;
       pps_left_q <= count_down(pps_left_q);
@@ -311,19 +316,23 @@ module kfl_tod
   end
 
 `ifndef SYNTHESIS
-  // pulse length from the wrap, counted independently of pps_left_q
-  logic [TodW-1:0] high_count_q;
+  // ticks since the last wrap, counted independently of pps_left_q
+  // The count saturates at the largest width, which the pulse never outlasts.
+  logic fired_q;
+  logic [TodW-1:0] since_fire_q;
   logic [TodW-1:0] width_at_fire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_count_q <= '0;
+      fired_q <= 1'b0;
+      since_fire_q <= '0;
       width_at_fire_q <= '0;
     end else if (fire) begin
-      high_count_q <= '0;
+      fired_q <= 1'b1;
+      since_fire_q <= '0;
       width_at_fire_q <= ctrl_i.pps_width;
-    end else if (pps_o) begin
-      high_count_q <= high_count_q + 1'b1;
+    end else if (since_fire_q != '1) begin
+      since_fire_q <= since_fire_q + 1'b1;
     end
   end
 
@@ -348,7 +357,7 @@ module kfl_tod
 
   a_pps_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $fell(pps_o) |-> $past(high_count_q) + 1'b1 == width_at_fire_q);
+    pps_o == (fired_q && since_fire_q < width_at_fire_q));
 
   a_pps_after_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
