@@ -196,7 +196,6 @@ package kfl_pkg;
     OP_LAS_DEPTH,
     OP_SWEEP_STEP,
     OP_SWEEP_MIN,
-    OP_SLEW_RATE,
     // kfl_reg, staging values read by CHECK
     OP_STG_GUARD,
     OP_STG_PUMP,

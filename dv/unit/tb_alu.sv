@@ -155,7 +155,7 @@ module tb_alu;
       end
       OP_KP, OP_KI, OP_KD, OP_LAS_GAIN: begin w = GainW + ShiftW; sgn = 1'b0; end
       OP_LOCK_THR, OP_UNLOCK_THR, OP_SWEEP_STEP: begin w = 32; sgn = 1'b0; end
-      OP_SWEEP_MIN, OP_SLEW_RATE: w = 32;
+      OP_SWEEP_MIN: w = 32;
       OP_STG_GUARD, OP_STG_PUMP, OP_STG_DARK, OP_STG_DETECT, OP_STG_DEAD: begin
         w = TickW;
         sgn = 1'b0;

@@ -146,7 +146,6 @@ module tb_srv;
       OP_UNLOCK_THR: v = AluW'(s.unlock_thr);
       OP_SWEEP_STEP: v = AluW'(s.sweep_step);
       OP_SWEEP_MIN: v = {{(AluW - 32) {s.sweep_min[31]}}, s.sweep_min};
-      OP_SLEW_RATE: v = {{(AluW - 32) {s.slew_rate[31]}}, s.slew_rate};
       OP_N_DET: v = AluW'(s.n_det);
       default: v = '0;
     endcase
