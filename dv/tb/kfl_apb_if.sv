@@ -60,6 +60,54 @@ interface kfl_apb_if (
     idle();
   endtask
 
+  // a write and then a read with no idle tick between them, so that the read's
+  // access phase is the second tick after the write's
+  task automatic write_read(input logic [11:0] write_addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [11:0] read_addr,
+                            output logic [31:0] rdata, output logic write_err,
+                            output logic read_err);
+    /*verilator no_inline_task*/
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= write_addr;
+    pwdata  <= data;
+    pstrb   <= strb;
+    pprot   <= '0;
+
+    @(posedge clk);
+    penable <= 1'b1;
+
+    forever begin
+      @(negedge clk);
+      if (pready === 1'b1) break;
+      @(posedge clk);
+    end
+    write_err = pslverr;
+
+    @(posedge clk);
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= read_addr;
+    pwdata  <= '0;
+    pstrb   <= '0;
+
+    @(posedge clk);
+    penable <= 1'b1;
+
+    forever begin
+      @(negedge clk);
+      if (pready === 1'b1) break;
+      @(posedge clk);
+    end
+    rdata    = prdata;
+    read_err = pslverr;
+
+    @(posedge clk);
+    idle();
+  endtask
+
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
                        input logic [3:0] strb, output logic err);
     /*verilator no_inline_task*/

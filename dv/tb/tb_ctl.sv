@@ -381,11 +381,14 @@ module tb_ctl;
     bit [11:0] addr;
     bit [31:0] data;
     bit [3:0]  strb;
+    bit        then_read;
+    bit [11:0] read_addr;
   } bus_request_t;
 
   bus_request_t        bus_queue      [$];
   bit           [31:0] bus_rdata;
   bit                  bus_err;
+  bit                  bus_write_err;
   longint              bus_issued = 0;
   longint              bus_done = 0;
 
@@ -394,7 +397,10 @@ module tb_ctl;
     forever begin
       wait (bus_queue.size() > 0);
       request = bus_queue.pop_front();
-      if (request.write) apb.write(request.addr, request.data, request.strb, bus_err);
+      if (request.then_read)
+        apb.write_read(request.addr, request.data, request.strb, request.read_addr, bus_rdata,
+                       bus_write_err, bus_err);
+      else if (request.write) apb.write(request.addr, request.data, request.strb, bus_err);
       else apb.read(request.addr, bus_rdata, bus_err);
       bus_done++;
     end
@@ -405,10 +411,22 @@ module tb_ctl;
     longint ticket;
     bus_issued++;
     ticket = bus_issued;
-    bus_queue.push_back('{write, addr, data, strb});
+    bus_queue.push_back('{write, addr, data, strb, 1'b0, 12'h0});
     wait (bus_done == ticket);
     rdata = bus_rdata;
     err   = bus_err;
+  endtask
+
+  task automatic write_then_read(bit [11:0] addr, bit [31:0] data, bit [11:0] read_addr,
+                                 output bit [31:0] rdata);
+    longint ticket;
+    bus_issued++;
+    ticket = bus_issued;
+    bus_queue.push_back('{1'b1, addr, data, 4'hF, 1'b1, read_addr});
+    wait (bus_done == ticket);
+    rdata = bus_rdata;
+    if (bus_write_err) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+    if (bus_err) fail($sformatf("read of 0x%03h refused", read_addr));
   endtask
 
   task automatic write_raw(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit err);
@@ -1619,6 +1637,96 @@ module tb_ctl;
     tod_read();
   endtask
 
+  // mode commands in and next to a boundary tick
+  function automatic string mode_name(int mode);
+    case (mode)
+      0: return "IDLE";
+      1: return "ACQUIRE";
+      2: return "LOCKED";
+      3: return "HOLDOVER";
+      4: return "SWEEP";
+      default: return "undefined";
+    endcase
+  endfunction
+
+  function automatic string tick_name(int offset);
+    return offset == 0 ? "L" : $sformatf("L - %0d", -offset);
+  endfunction
+
+  task automatic test_mode_cmd_boundary();
+    int stopped_cmd[] = '{CmdGo, CmdHold, CmdGo, CmdSweep, CmdStop};
+    int stopped_mode[] = '{1, 3, 1, 4, 0};
+    string stopped_name[] = '{"GO", "HOLD", "GO", "SWEEP", "STOP"};
+    int offsets[] = '{-2, -1, 0};
+    bit [31:0] status;
+
+    watchdog_ticks = 4000000;
+    apply_reset(5);
+
+    // stopped: each command shows in a read two ticks after its access phase
+    foreach (stopped_cmd[k]) begin
+      longint access;
+      write_then_read(AddrCmd, 32'h1 << stopped_cmd[k], AddrStatus, status);
+      access = last_access_tick - 2;
+      $display("tick %0d: stopped, %s, STATUS 0x%08h in tick %0d", access, stopped_name[k],
+               status, last_access_tick);
+      if (status[5:3] != 3'(stopped_mode[k]))
+        fail($sformatf(
+             "stopped, %s with its access phase in tick %0d: STATUS 0x%08h in tick %0d, MODE %s expected",
+             stopped_name[k], access, status, last_access_tick, mode_name(stopped_mode[k])));
+      wait_ticks(10);
+    end
+
+    // running at the reset timing, HOLD from LOCKED next to the pattern's last tick
+    start_sequencer();
+    command(CmdGo);
+    wait_mode(2, 12, "lock before the boundary cases");
+    foreach (offsets[k]) begin
+      longint last_tick;
+      longint next_last_tick;
+      longint access;
+      int expected;
+
+      while (!(seq.step == 0 && seq.phase == PhPump)) @(negedge clk);
+      #1;
+      last_tick = seq.future_cycle_start(4) - 1;
+      next_last_tick = seq.future_cycle_start(8) - 1;
+      rd(AddrStatus, status);
+      if (status[5:3] != 3'd2)
+        fail($sformatf("STATUS 0x%08h before the case at %s, not LOCKED", status,
+             tick_name(offsets[k])));
+
+      access = last_tick + longint'(offsets[k]);
+      at_tick(access - 2);
+      command(CmdHold);
+      if (last_access_tick != access) $fatal(1, "testbench: HOLD placed at %0d", last_access_tick);
+
+      at_tick(last_tick + 38);
+      rd(AddrStatus, status);
+      expected = offsets[k] < 0 ? 3 : 2;
+      $display("tick %0d: HOLD at %s (L = %0d), STATUS 0x%08h at L + 40", access,
+               tick_name(offsets[k]), last_tick, status);
+      if (status[5:3] != 3'(expected))
+        fail($sformatf(
+             "HOLD in LOCKED with its access phase in tick %0d (%s, L the pattern's last tick %0d): STATUS 0x%08h at L + 40, MODE %s expected",
+             access, tick_name(offsets[k]), last_tick, status, mode_name(expected)));
+      if (offsets[k] == 0) begin
+        at_tick(next_last_tick + 38);
+        rd(AddrStatus, status);
+        if (status[5:3] != 3'd3)
+          fail($sformatf(
+               "HOLD in LOCKED with its access phase in the pattern's last tick %0d: STATUS 0x%08h 40 ticks after the next pattern's last tick %0d, MODE HOLDOVER expected",
+               access, status, next_last_tick));
+      end
+
+      // back to LOCKED once the hold has been taken
+      wait_mode(3, 3, $sformatf("HOLD at %s, taken at a later boundary", tick_name(offsets[k])));
+      command(CmdGo);
+      wait_mode(2, 12, "lock again after HOLDOVER");
+    end
+    stop_sequencer();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1631,6 +1739,7 @@ module tb_ctl;
       "irq_all": test_irq_all();
       "reset_mid": test_reset_mid();
       "rand_init": test_rand_init();
+      "mode_cmd_boundary": test_mode_cmd_boundary();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
