@@ -163,11 +163,18 @@ module tb_ctl;
   longint          y_changes = 0;
   longint          last_y = 0;
 
+  // stimulus named in the time-of-day monitor's messages
+  string           tod_stimulus = "";
+
   // register mirrors the time-of-day model needs
   bit       [31:0] step_ticks_reg = 0;
   bit       [31:0] step_fine_reg = 0;
   bit       [31:0] slew_rate_reg = 0;
   bit       [31:0] slew_ticks_reg = 0;
+
+  function automatic string tod_note();
+    return tod_stimulus == "" ? "" : {tod_stimulus, ": "};
+  endfunction
 
   function automatic longint sext32(bit [31:0] value);
     return longint'(signed'(value));
@@ -214,12 +221,13 @@ module tb_ctl;
     end else if (tod_check) begin
       if (addr == AddrTodTicks) begin
         if (apb.prdata !== 32'(tod.ticks))
-          fail($sformatf("TOD_TICKS read 0x%08h, model 0x%08h", apb.prdata, 32'(tod.ticks)));
+          fail($sformatf("%sTOD_TICKS read 0x%08h in tick %0d, model 0x%08h", tod_note(),
+               apb.prdata, now_tick(), 32'(tod.ticks)));
         tod.snap_sec = tod.sec;
       end
       if (addr == AddrTodSec && apb.prdata !== 32'(tod.snap_sec))
-        fail($sformatf("TOD_SEC read 0x%08h, model snapshot 0x%08h", apb.prdata, 32'(tod.snap_sec)
-             ));
+        fail($sformatf("%sTOD_SEC read 0x%08h, model snapshot 0x%08h", tod_note(), apb.prdata,
+             32'(tod.snap_sec)));
     end
   endtask
 
@@ -306,7 +314,8 @@ module tb_ctl;
       if (!(pps === 1'b1 && !prev_pps) || pps_fine !== 4'(tod.pps_fine)) begin
         pps_mismatches++;
         report("pps", $sformatf(
-               "1PPS rise with fine %0d expected, seen pps %0b (before %0b) fine %0d",
+               "%s1PPS rise with fine %0d expected, seen pps %0b (before %0b) fine %0d",
+               tod_note(),
                tod.pps_fine,
                pps,
                prev_pps,
@@ -315,9 +324,10 @@ module tb_ctl;
       end
     end else if (pps === 1'b1 && !prev_pps) begin
       pps_mismatches++;
-      report("pps", "unexpected 1PPS rise");
+      report("pps", {tod_note(), "unexpected 1PPS rise"});
     end
-    if (pps !== tod.pps()) report("pps_level", $sformatf("pps %0b, model %0b", pps, tod.pps()));
+    if (pps !== tod.pps())
+      report("pps_level", $sformatf("%spps %0b, model %0b", tod_note(), pps, tod.pps()));
   endtask
 
   task automatic observe();
@@ -1727,6 +1737,114 @@ module tb_ctl;
     stop_sequencer();
   endtask
 
+  // slew rate latched at SLEW_START
+  task automatic expect_slew_active(bit expected, string what);
+    bit [31:0] status;
+    rd(AddrStatus, status);
+    if (status[StSlewActive] != expected)
+      fail($sformatf("%s: STATUS 0x%08h in tick %0d, SLEW_ACTIVE %0b expected", what, status,
+           last_access_tick, expected));
+  endtask
+
+  task automatic test_slew_rate_latch();
+    longint load_tick;
+    longint boundary;
+    longint cycle;
+
+    watchdog_ticks = 1000000;
+
+    // rate and command before the run, register left alone
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START before ENABLE";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    wr(AddrSlewTicks, 3000);
+    command(CmdSlewStart);
+    start_sequencer();
+    load_tick = seq.cycle_start + LoadOffset;
+    at_tick(load_tick - 20);
+    tod_read();
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // rate +1 at the command, register rewritten after the first load
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE +1 at SLEW_START, written -2^28 after the first load";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 1);
+    wr(AddrSlewTicks, 100000);
+    command(CmdSlewStart);
+    start_sequencer();
+    load_tick = seq.cycle_start + LoadOffset;
+    cycle = seq.future_cycle_start(1) - seq.cycle_start;
+    at_tick(load_tick + 3);
+    wr(AddrSlewRate, 32'hF000_0000);
+    at_tick(load_tick + cycle + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 100000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // rate and command between a boundary and its load, command 10 ticks ahead of the load
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START between boundary and load, +2^28 before";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 32'(SlewMax));
+    wr(AddrSlewTicks, 3000);
+    start_sequencer();
+    boundary = seq.future_cycle_start(1);
+    load_tick = boundary + LoadOffset;
+    at_tick(boundary + 100 - 2);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    at_tick(load_tick - 10 - 2);
+    command(CmdSlewStart);
+    if (last_access_tick != load_tick - 10)
+      $fatal(1, "testbench: SLEW_START placed at %0d", last_access_tick);
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // command after a load starts at the next one, with the rate of the command
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START after a load, +2^28 after the command";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    start_sequencer();
+    boundary = seq.future_cycle_start(1);
+    cycle = seq.future_cycle_start(2) - boundary;
+    load_tick = boundary + LoadOffset;
+    at_tick(load_tick + 10 - 2);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    wr(AddrSlewTicks, 3000);
+    command(CmdSlewStart);
+    wr(AddrSlewRate, 32'(SlewMax));
+    load_tick += cycle;
+    at_tick(load_tick - 20);
+    tod_read();
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+    tod_stimulus = "";
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1740,6 +1858,7 @@ module tb_ctl;
       "reset_mid": test_reset_mid();
       "rand_init": test_rand_init();
       "mode_cmd_boundary": test_mode_cmd_boundary();
+      "slew_rate_latch": test_slew_rate_latch();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
