@@ -1845,6 +1845,58 @@ module tb_ctl;
     tod_stimulus = "";
   endtask
 
+  // wait for the model's next 1PPS and return in the tick after the wrapping update
+  task automatic wait_wrap(longint limit, output bit seen);
+    longint wraps = tod.wraps;
+    longint last = now_tick() + limit;
+    seen = 0;
+    while (now_tick() < last) begin
+      @(negedge clk);
+      #1;
+      if (tod.wraps != wraps) begin
+        seen = 1;
+        return;
+      end
+    end
+  endtask
+
+  // pps_fine_o when TPS is written below the count
+  task automatic test_pps_fine_wrap();
+    longint distances[] = '{300, 301, 450, 451, 2, 3};
+    bit seen;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrPpsWidth, 20);
+    foreach (distances[k]) begin
+      longint count;
+      longint tps;
+      wr(AddrTps, 100000);
+      while (tod.ticks < 2000) @(negedge clk);
+      #1;
+
+      // the count shown in the access tick, two ticks from now
+      count = tod.ticks + 2;
+      tps = count - distances[k];
+      tod_stimulus = $sformatf("TPS written %0d with the count at %0d", tps, count);
+      wr(AddrTps, 32'(tps));
+      wait_wrap(20, seen);
+      if (!seen) begin
+        fail($sformatf("%s: the model saw no wrap", tod_stimulus));
+        continue;
+      end
+      if (tod.pps_fine != 0 || tod.ticks < 1)
+        $fatal(1, "testbench: the wrap left %0d ticks, fine %0d", tod.ticks, tod.pps_fine);
+      $display("tick %0d: %s, wrapped to %0d, pps_o %0b pps_fine_o %0d", now_tick(), tod_stimulus,
+               tod.ticks, pps, pps_fine);
+      if (pps !== 1'b1 || pps_fine !== 4'd0)
+        fail($sformatf("%s: the wrap left %0d ticks, pps_o %0b pps_fine_o %0d in the rising tick, 1 and 0 expected",
+             tod_stimulus, tod.ticks, pps, pps_fine));
+      wait_ticks(40);
+    end
+    tod_stimulus = "";
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1859,6 +1911,7 @@ module tb_ctl;
       "rand_init": test_rand_init();
       "mode_cmd_boundary": test_mode_cmd_boundary();
       "slew_rate_latch": test_slew_rate_latch();
+      "pps_fine_wrap": test_pps_fine_wrap();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
