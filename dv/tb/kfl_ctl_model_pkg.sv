@@ -436,7 +436,8 @@ package kfl_ctl_model_pkg;
     longint step_ticks;
     longint step_fine;
     bit     sec_pending;
-    longint sec_value;
+    bit [31:0] sec_data;
+    bit [3:0] sec_strb;
 
     longint pps_left;
     bit     pps_rise;
@@ -496,7 +497,8 @@ package kfl_ctl_model_pkg;
         ticks += tps;
         sec = (sec - 1) & 64'hFFFF_FFFF;
       end
-      if (sec_pending) sec = sec_value;
+      // unstrobed lanes keep the seconds that this update leaves, wrap included
+      if (sec_pending) sec = longint'(merge_lanes(32'(sec), sec_data, sec_strb));
       if (pps_left > 0) pps_left--;
       pps_rise = wrapped && !step_pending;
       if (wrapped && step_pending) step_wraps++;
@@ -505,6 +507,7 @@ package kfl_ctl_model_pkg;
         pps_left = width;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
       end
+
       // a step takes the update at the end of the tick after its access
       step_pending = step_armed;
       step_armed = 0;

@@ -203,8 +203,11 @@ module tb_ctl;
         AddrTps: tod.tps_next = longint'(merge_lanes(32'(tod.tps_next), data, strb));
         AddrPpsWidth: tod.width = longint'(merge_lanes(32'(tod.width), data, strb));
         AddrTodSec: begin
-          tod.sec_pending = 1;
-          tod.sec_value   = longint'(merge_lanes(32'(tod.sec), data, strb));
+          if (strb != 4'h0) begin
+            tod.sec_pending = 1;
+            tod.sec_data = data;
+            tod.sec_strb = strb;
+          end
         end
         AddrCmd: begin
           if (strb[1] && data[CmdTodStep]) begin
@@ -1897,6 +1900,55 @@ module tb_ctl;
     tod_stimulus = "";
   endtask
 
+  // TOD_SEC written next to a wrapping update, lead ticks ahead of it
+  typedef struct {
+    longint    lead;
+    bit [31:0] data;
+    bit [3:0]  strb;
+  } sec_case_t;
+
+  task automatic test_tod_sec_write();
+    sec_case_t cases[] = '{
+        '{1, 32'h0000_9000, 4'hF},
+        '{1, 32'h0000_7000, 4'h0},
+        '{0, 32'h0000_6000, 4'h0},
+        '{0, 32'h0000_A000, 4'hF},
+        '{1, 32'h0000_5500, 4'h2}
+    };
+    longint tps = 3000;
+    bit [31:0] data;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrTps, 32'(tps));
+    wr(AddrPpsWidth, 20);
+    foreach (cases[k]) begin
+      longint access;
+      bit [31:0] sec_before;
+      bit [31:0] expected;
+
+      // access phase in w - lead, with the wrap at the end of tick w
+      align_tod(tps - 1 - cases[k].lead, 2);
+      access = now_tick() + 2;
+      sec_before = 32'(tod.sec);
+      if (cases[k].lead == 0 && cases[k].strb == 4'hF) expected = cases[k].data;
+      else expected = merge_lanes(sec_before, cases[k].data, cases[k].strb) + 1;
+      tod_stimulus = $sformatf("TOD_SEC written 0x%08h with PSTRB %04b in tick %0d, w - %0d",
+                               cases[k].data, cases[k].strb, access, cases[k].lead);
+      wr(AddrTodSec, cases[k].data, cases[k].strb);
+      if (last_access_tick != access) $fatal(1, "testbench: TOD_SEC written at %0d", last_access_tick);
+      wait_ticks(4);
+      rd(AddrTodTicks, data);
+      rd(AddrTodSec, data);
+      $display("tick %0d: %s, seconds 0x%08h before, TOD_SEC 0x%08h", access, tod_stimulus,
+               sec_before, data);
+      if (data !== expected)
+        fail($sformatf("%s, seconds 0x%08h before: TOD_SEC 0x%08h, expected 0x%08h", tod_stimulus,
+             sec_before, data, expected));
+    end
+    tod_stimulus = "";
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1912,6 +1964,7 @@ module tb_ctl;
       "mode_cmd_boundary": test_mode_cmd_boundary();
       "slew_rate_latch": test_slew_rate_latch();
       "pps_fine_wrap": test_pps_fine_wrap();
+      "tod_sec_write": test_tod_sec_write();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
