@@ -441,6 +441,7 @@ package kfl_ctl_model_pkg;
 
     longint pps_left;
     bit     pps_rise;
+    bit     pps_edge;
     int     pps_fine;
 
     function new();
@@ -475,6 +476,7 @@ package kfl_ctl_model_pkg;
       sec_pending = 0;
       pps_left = 0;
       pps_rise = 0;
+      pps_edge = 0;
       pps_fine = 0;
     endfunction
 
@@ -482,6 +484,7 @@ package kfl_ctl_model_pkg;
     function void update();
       longint sum = frac + inc_prev;
       bit wrapped = 0;
+      bit was_high = pps_left > 0;
       ticks += 1 + (sum >>> 52);
       frac = sum & FracMask;
       if (step_pending) begin
@@ -507,6 +510,9 @@ package kfl_ctl_model_pkg;
         pps_left = width;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
       end
+
+      // a wrap during a pulse restarts it without an edge, and a width of 0 gives no pulse
+      pps_edge = pps_rise && pps_left > 0 && !was_high;
 
       // a step takes the update at the end of the tick after its access
       step_pending = step_armed;

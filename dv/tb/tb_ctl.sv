@@ -311,7 +311,7 @@ module tb_ctl;
   endtask
 
   task automatic check_tod();
-    if (tod.pps_rise) begin
+    if (tod.pps_edge) begin
       pps_checked++;
       pps_fine_seen[tod.pps_fine[3:0]]++;
       if (!(pps === 1'b1 && !prev_pps) || pps_fine !== 4'(tod.pps_fine)) begin
@@ -1949,6 +1949,61 @@ module tb_ctl;
     tod_stimulus = "";
   endtask
 
+  // ticks with pps_o high, from this one on
+  task automatic count_pps_high(longint ticks, output longint high);
+    high = pps === 1'b1 ? 1 : 0;
+    for (longint n = 1; n < ticks; n++) begin
+      @(negedge clk);
+      #1;
+      if (pps === 1'b1) high++;
+    end
+  endtask
+
+  // PPS_WIDTH written 0 during a pulse
+  task automatic test_pps_width_zero();
+    longint tps = 500;
+    longint high;
+    bit seen;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrTps, 32'(tps));
+    wr(AddrPpsWidth, 700);
+    repeat (3) wait_wrap(2 * tps, seen);
+    if (pps !== 1'b1) fail("PPS_WIDTH 700 at TPS 500: pps_o is not held high");
+
+    // a restart of width 0
+    align_tod(tps / 2, 2);
+    tod_stimulus = "PPS_WIDTH written 0 while pps_o is high";
+    wr(AddrPpsWidth, 0);
+    wait_wrap(2 * tps, seen);
+    $display("tick %0d: %s, pps_o %0b in the tick after the wrap", now_tick(), tod_stimulus, pps);
+    if (!seen || pps !== 1'b0)
+      fail($sformatf("%s: pps_o %0b in the tick after the next wrap, 0 expected", tod_stimulus, pps));
+    wait_ticks(1);
+    count_pps_high(3 * tps, high);
+    if (high != 0)
+      fail($sformatf("%s: pps_o high in %0d ticks of the next three seconds, 0 expected",
+           tod_stimulus, high));
+
+    // width 0 from a low pps_o, then a normal pulse
+    tod_stimulus = "PPS_WIDTH 50 after a width of 0";
+    align_tod(tps / 2, 2);
+    wr(AddrPpsWidth, 50);
+    wait_wrap(2 * tps, seen);
+    count_pps_high(tps, high);
+    if (high != 50)
+      fail($sformatf("%s: pps_o high for %0d ticks, 50 expected", tod_stimulus, high));
+    align_tod(tps / 2, 2);
+    tod_stimulus = "PPS_WIDTH written 0 while pps_o is low";
+    wr(AddrPpsWidth, 0);
+    count_pps_high(3 * tps, high);
+    if (high != 0)
+      fail($sformatf("%s: pps_o high in %0d ticks of the next three seconds, 0 expected",
+           tod_stimulus, high));
+    tod_stimulus = "";
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1965,6 +2020,7 @@ module tb_ctl;
       "slew_rate_latch": test_slew_rate_latch();
       "pps_fine_wrap": test_pps_fine_wrap();
       "tod_sec_write": test_tod_sec_write();
+      "pps_width_zero": test_pps_width_zero();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
