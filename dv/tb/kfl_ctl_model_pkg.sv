@@ -171,6 +171,31 @@ package kfl_ctl_model_pkg;
     return result;
   endfunction
 
+  // interrogation word, clamped when either sum leaves 0 .. 2^48 - 1
+  localparam longint WordMax = (64'd1 << 48) - 1;
+
+  typedef struct {
+    longint word;
+    bit     clamped;
+  } int_word_t;
+
+  function automatic int_word_t interrogation_word(longint nominal, longint y, longint x);
+    int_word_t result;
+    longint sum = nominal + y;
+    result.clamped = 0;
+    if (sum < 0 || sum > WordMax) begin
+      sum = sum < 0 ? 0 : WordMax;
+      result.clamped = 1;
+    end
+    sum += x;
+    if (sum < 0 || sum > WordMax) begin
+      sum = sum < 0 ? 0 : WordMax;
+      result.clamped = 1;
+    end
+    result.word = sum;
+    return result;
+  endfunction
+
   // staging image, indexed by address
   typedef bit [31:0] stage_t[bit [11:0]];
 

@@ -2004,6 +2004,82 @@ module tb_ctl;
     tod_stimulus = "";
   endtask
 
+  // WORD_SAT when the clamp of nominal + y acts
+  task automatic run_word_sat(bit high, longint delta);
+    stage_t image = short_image();
+    longint nominal = high ? WordMax - (64'd1 << 16) : (64'd1 << 16);
+    int loads = 0;
+    int inner_clamps = 0;
+    int flag_errors = 0;
+    string first_error;
+    bit [31:0] status;
+
+    apply_reset(5);
+    stage = reset_image;
+    seq.cfg = decode(stage);
+    image[AddrNominalLo] = nominal[31:0];
+    image[AddrNominalHi] = 32'(nominal[47:32]);
+    image[AddrDelta] = 32'(delta);
+    image[AddrKp] = gain(18, 1 << 20);
+    image[AddrKi] = gain(18, 1 << 20);
+    image[AddrLockThr] = 0;
+    write_stage(image);
+    commit_ok("word saturation");
+
+    // y runs up with a high nominal and down with a low one
+    servo_amplitude = high ? 1000 : -1000;
+    servo_drive = 1;
+    start_sequencer();
+    command(CmdGo);
+    while (loads < 32) begin
+      longint y;
+      longint x;
+      int step;
+      int_word_t expected;
+      bit [47:0] word;
+
+      @(negedge clk);
+      #1;
+      if (syn_int_load !== 1'b1) continue;
+      loads++;
+      word = syn_int_word;
+      y = sext48(syn_out_word);
+      step = seq.step;
+      x = (step == 0 || step == 3) ? delta : -delta;
+      expected = interrogation_word(nominal, y, x);
+      if (nominal + y < 0 || nominal + y > WordMax) inner_clamps++;
+      if (longint'(word) != expected.word)
+        fail($sformatf("NOMINAL 0x%012h, y %0d, x %0d: syn_int_word_o 0x%012h, expected 0x%012h",
+             nominal, y, x, word, expected.word));
+      wait_ticks(20);
+      rd(AddrStatus, status);
+      if (status[14] != expected.clamped) begin
+        if (flag_errors == 0)
+          first_error = $sformatf(
+              "NOMINAL 0x%012h, y %0d, x %0d (step %0d), word 0x%012h: STATUS 0x%08h, WORD_SAT %0b expected",
+              nominal, y, x, step, word, status, expected.clamped);
+        flag_errors++;
+      end
+    end
+    stop_sequencer();
+    servo_drive = 0;
+    adc_code = DefaultCode;
+    $display("NOMINAL 0x%012h DELTA %0d: %0d loads, nominal + y out of range in %0d", nominal,
+             delta, loads, inner_clamps);
+    if (flag_errors > 0)
+      fail($sformatf("%s (WORD_SAT wrong after %0d of %0d loads)", first_error, flag_errors, loads));
+    if (inner_clamps < 8)
+      $fatal(1, "testbench: nominal + y left the word range in only %0d loads", inner_clamps);
+  endtask
+
+  task automatic test_word_sat_inner();
+    watchdog_ticks = 1500000;
+    run_word_sat(1, 0);
+    run_word_sat(0, 0);
+    run_word_sat(1, 1 << 12);
+    run_word_sat(0, 1 << 12);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -2021,6 +2097,7 @@ module tb_ctl;
       "pps_fine_wrap": test_pps_fine_wrap();
       "tod_sec_write": test_tod_sec_write();
       "pps_width_zero": test_pps_width_zero();
+      "word_sat_inner": test_word_sat_inner();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
