@@ -171,6 +171,31 @@ package kfl_ctl_model_pkg;
     return result;
   endfunction
 
+  // interrogation word, clamped when either sum leaves 0 .. 2^48 - 1
+  localparam longint WordMax = (64'd1 << 48) - 1;
+
+  typedef struct {
+    longint word;
+    bit     clamped;
+  } int_word_t;
+
+  function automatic int_word_t interrogation_word(longint nominal, longint y, longint x);
+    int_word_t result;
+    longint sum = nominal + y;
+    result.clamped = 0;
+    if (sum < 0 || sum > WordMax) begin
+      sum = sum < 0 ? 0 : WordMax;
+      result.clamped = 1;
+    end
+    sum += x;
+    if (sum < 0 || sum > WordMax) begin
+      sum = sum < 0 ? 0 : WordMax;
+      result.clamped = 1;
+    end
+    result.word = sum;
+    return result;
+  endfunction
+
   // staging image, indexed by address
   typedef bit [31:0] stage_t[bit [11:0]];
 
@@ -436,10 +461,12 @@ package kfl_ctl_model_pkg;
     longint step_ticks;
     longint step_fine;
     bit     sec_pending;
-    longint sec_value;
+    bit [31:0] sec_data;
+    bit [3:0] sec_strb;
 
     longint pps_left;
     bit     pps_rise;
+    bit     pps_edge;
     int     pps_fine;
 
     function new();
@@ -474,6 +501,7 @@ package kfl_ctl_model_pkg;
       sec_pending = 0;
       pps_left = 0;
       pps_rise = 0;
+      pps_edge = 0;
       pps_fine = 0;
     endfunction
 
@@ -481,6 +509,7 @@ package kfl_ctl_model_pkg;
     function void update();
       longint sum = frac + inc_prev;
       bit wrapped = 0;
+      bit was_high = pps_left > 0;
       ticks += 1 + (sum >>> 52);
       frac = sum & FracMask;
       if (step_pending) begin
@@ -496,7 +525,8 @@ package kfl_ctl_model_pkg;
         ticks += tps;
         sec = (sec - 1) & 64'hFFFF_FFFF;
       end
-      if (sec_pending) sec = sec_value;
+      // unstrobed lanes keep the seconds that this update leaves, wrap included
+      if (sec_pending) sec = longint'(merge_lanes(32'(sec), sec_data, sec_strb));
       if (pps_left > 0) pps_left--;
       pps_rise = wrapped && !step_pending;
       if (wrapped && step_pending) step_wraps++;
@@ -505,6 +535,10 @@ package kfl_ctl_model_pkg;
         pps_left = width;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
       end
+
+      // a wrap during a pulse restarts it without an edge, and a width of 0 gives no pulse
+      pps_edge = pps_rise && pps_left > 0 && !was_high;
+
       // a step takes the update at the end of the tick after its access
       step_pending = step_armed;
       step_armed = 0;

@@ -163,11 +163,18 @@ module tb_ctl;
   longint          y_changes = 0;
   longint          last_y = 0;
 
+  // stimulus named in the time-of-day monitor's messages
+  string           tod_stimulus = "";
+
   // register mirrors the time-of-day model needs
   bit       [31:0] step_ticks_reg = 0;
   bit       [31:0] step_fine_reg = 0;
   bit       [31:0] slew_rate_reg = 0;
   bit       [31:0] slew_ticks_reg = 0;
+
+  function automatic string tod_note();
+    return tod_stimulus == "" ? "" : {tod_stimulus, ": "};
+  endfunction
 
   function automatic longint sext32(bit [31:0] value);
     return longint'(signed'(value));
@@ -196,8 +203,11 @@ module tb_ctl;
         AddrTps: tod.tps_next = longint'(merge_lanes(32'(tod.tps_next), data, strb));
         AddrPpsWidth: tod.width = longint'(merge_lanes(32'(tod.width), data, strb));
         AddrTodSec: begin
-          tod.sec_pending = 1;
-          tod.sec_value   = longint'(merge_lanes(32'(tod.sec), data, strb));
+          if (strb != 4'h0) begin
+            tod.sec_pending = 1;
+            tod.sec_data = data;
+            tod.sec_strb = strb;
+          end
         end
         AddrCmd: begin
           if (strb[1] && data[CmdTodStep]) begin
@@ -214,12 +224,13 @@ module tb_ctl;
     end else if (tod_check) begin
       if (addr == AddrTodTicks) begin
         if (apb.prdata !== 32'(tod.ticks))
-          fail($sformatf("TOD_TICKS read 0x%08h, model 0x%08h", apb.prdata, 32'(tod.ticks)));
+          fail($sformatf("%sTOD_TICKS read 0x%08h in tick %0d, model 0x%08h", tod_note(),
+               apb.prdata, now_tick(), 32'(tod.ticks)));
         tod.snap_sec = tod.sec;
       end
       if (addr == AddrTodSec && apb.prdata !== 32'(tod.snap_sec))
-        fail($sformatf("TOD_SEC read 0x%08h, model snapshot 0x%08h", apb.prdata, 32'(tod.snap_sec)
-             ));
+        fail($sformatf("%sTOD_SEC read 0x%08h, model snapshot 0x%08h", tod_note(), apb.prdata,
+             32'(tod.snap_sec)));
     end
   endtask
 
@@ -300,13 +311,14 @@ module tb_ctl;
   endtask
 
   task automatic check_tod();
-    if (tod.pps_rise) begin
+    if (tod.pps_edge) begin
       pps_checked++;
       pps_fine_seen[tod.pps_fine[3:0]]++;
       if (!(pps === 1'b1 && !prev_pps) || pps_fine !== 4'(tod.pps_fine)) begin
         pps_mismatches++;
         report("pps", $sformatf(
-               "1PPS rise with fine %0d expected, seen pps %0b (before %0b) fine %0d",
+               "%s1PPS rise with fine %0d expected, seen pps %0b (before %0b) fine %0d",
+               tod_note(),
                tod.pps_fine,
                pps,
                prev_pps,
@@ -315,9 +327,10 @@ module tb_ctl;
       end
     end else if (pps === 1'b1 && !prev_pps) begin
       pps_mismatches++;
-      report("pps", "unexpected 1PPS rise");
+      report("pps", {tod_note(), "unexpected 1PPS rise"});
     end
-    if (pps !== tod.pps()) report("pps_level", $sformatf("pps %0b, model %0b", pps, tod.pps()));
+    if (pps !== tod.pps())
+      report("pps_level", $sformatf("%spps %0b, model %0b", tod_note(), pps, tod.pps()));
   endtask
 
   task automatic observe();
@@ -381,11 +394,14 @@ module tb_ctl;
     bit [11:0] addr;
     bit [31:0] data;
     bit [3:0]  strb;
+    bit        then_read;
+    bit [11:0] read_addr;
   } bus_request_t;
 
   bus_request_t        bus_queue      [$];
   bit           [31:0] bus_rdata;
   bit                  bus_err;
+  bit                  bus_write_err;
   longint              bus_issued = 0;
   longint              bus_done = 0;
 
@@ -394,7 +410,10 @@ module tb_ctl;
     forever begin
       wait (bus_queue.size() > 0);
       request = bus_queue.pop_front();
-      if (request.write) apb.write(request.addr, request.data, request.strb, bus_err);
+      if (request.then_read)
+        apb.write_read(request.addr, request.data, request.strb, request.read_addr, bus_rdata,
+                       bus_write_err, bus_err);
+      else if (request.write) apb.write(request.addr, request.data, request.strb, bus_err);
       else apb.read(request.addr, bus_rdata, bus_err);
       bus_done++;
     end
@@ -405,10 +424,22 @@ module tb_ctl;
     longint ticket;
     bus_issued++;
     ticket = bus_issued;
-    bus_queue.push_back('{write, addr, data, strb});
+    bus_queue.push_back('{write, addr, data, strb, 1'b0, 12'h0});
     wait (bus_done == ticket);
     rdata = bus_rdata;
     err   = bus_err;
+  endtask
+
+  task automatic write_then_read(bit [11:0] addr, bit [31:0] data, bit [11:0] read_addr,
+                                 output bit [31:0] rdata);
+    longint ticket;
+    bus_issued++;
+    ticket = bus_issued;
+    bus_queue.push_back('{1'b1, addr, data, 4'hF, 1'b1, read_addr});
+    wait (bus_done == ticket);
+    rdata = bus_rdata;
+    if (bus_write_err) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+    if (bus_err) fail($sformatf("read of 0x%03h refused", read_addr));
   endtask
 
   task automatic write_raw(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit err);
@@ -1619,6 +1650,436 @@ module tb_ctl;
     tod_read();
   endtask
 
+  // mode commands in and next to a boundary tick
+  function automatic string mode_name(int mode);
+    case (mode)
+      0: return "IDLE";
+      1: return "ACQUIRE";
+      2: return "LOCKED";
+      3: return "HOLDOVER";
+      4: return "SWEEP";
+      default: return "undefined";
+    endcase
+  endfunction
+
+  function automatic string tick_name(int offset);
+    return offset == 0 ? "L" : $sformatf("L - %0d", -offset);
+  endfunction
+
+  task automatic test_mode_cmd_boundary();
+    int stopped_cmd[] = '{CmdGo, CmdHold, CmdGo, CmdSweep, CmdStop};
+    int stopped_mode[] = '{1, 3, 1, 4, 0};
+    string stopped_name[] = '{"GO", "HOLD", "GO", "SWEEP", "STOP"};
+    int offsets[] = '{-2, -1, 0};
+    bit [31:0] status;
+
+    watchdog_ticks = 4000000;
+    apply_reset(5);
+
+    // stopped: each command shows in a read two ticks after its access phase
+    foreach (stopped_cmd[k]) begin
+      longint access;
+      write_then_read(AddrCmd, 32'h1 << stopped_cmd[k], AddrStatus, status);
+      access = last_access_tick - 2;
+      $display("tick %0d: stopped, %s, STATUS 0x%08h in tick %0d", access, stopped_name[k],
+               status, last_access_tick);
+      if (status[5:3] != 3'(stopped_mode[k]))
+        fail($sformatf(
+             "stopped, %s with its access phase in tick %0d: STATUS 0x%08h in tick %0d, MODE %s expected",
+             stopped_name[k], access, status, last_access_tick, mode_name(stopped_mode[k])));
+      wait_ticks(10);
+    end
+
+    // running at the reset timing, HOLD from LOCKED next to the pattern's last tick
+    start_sequencer();
+    command(CmdGo);
+    wait_mode(2, 12, "lock before the boundary cases");
+    foreach (offsets[k]) begin
+      longint last_tick;
+      longint next_last_tick;
+      longint access;
+      int expected;
+
+      while (!(seq.step == 0 && seq.phase == PhPump)) @(negedge clk);
+      #1;
+      last_tick = seq.future_cycle_start(4) - 1;
+      next_last_tick = seq.future_cycle_start(8) - 1;
+      rd(AddrStatus, status);
+      if (status[5:3] != 3'd2)
+        fail($sformatf("STATUS 0x%08h before the case at %s, not LOCKED", status,
+             tick_name(offsets[k])));
+
+      access = last_tick + longint'(offsets[k]);
+      at_tick(access - 2);
+      command(CmdHold);
+      if (last_access_tick != access) $fatal(1, "testbench: HOLD placed at %0d", last_access_tick);
+
+      at_tick(last_tick + 38);
+      rd(AddrStatus, status);
+      expected = offsets[k] < 0 ? 3 : 2;
+      $display("tick %0d: HOLD at %s (L = %0d), STATUS 0x%08h at L + 40", access,
+               tick_name(offsets[k]), last_tick, status);
+      if (status[5:3] != 3'(expected))
+        fail($sformatf(
+             "HOLD in LOCKED with its access phase in tick %0d (%s, L the pattern's last tick %0d): STATUS 0x%08h at L + 40, MODE %s expected",
+             access, tick_name(offsets[k]), last_tick, status, mode_name(expected)));
+      if (offsets[k] == 0) begin
+        at_tick(next_last_tick + 38);
+        rd(AddrStatus, status);
+        if (status[5:3] != 3'd3)
+          fail($sformatf(
+               "HOLD in LOCKED with its access phase in the pattern's last tick %0d: STATUS 0x%08h 40 ticks after the next pattern's last tick %0d, MODE HOLDOVER expected",
+               access, status, next_last_tick));
+      end
+
+      // back to LOCKED once the hold has been taken
+      wait_mode(3, 3, $sformatf("HOLD at %s, taken at a later boundary", tick_name(offsets[k])));
+      command(CmdGo);
+      wait_mode(2, 12, "lock again after HOLDOVER");
+    end
+    stop_sequencer();
+  endtask
+
+  // slew rate latched at SLEW_START
+  task automatic expect_slew_active(bit expected, string what);
+    bit [31:0] status;
+    rd(AddrStatus, status);
+    if (status[StSlewActive] != expected)
+      fail($sformatf("%s: STATUS 0x%08h in tick %0d, SLEW_ACTIVE %0b expected", what, status,
+           last_access_tick, expected));
+  endtask
+
+  task automatic test_slew_rate_latch();
+    longint load_tick;
+    longint boundary;
+    longint cycle;
+
+    watchdog_ticks = 1000000;
+
+    // rate and command before the run, register left alone
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START before ENABLE";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    wr(AddrSlewTicks, 3000);
+    command(CmdSlewStart);
+    start_sequencer();
+    load_tick = seq.cycle_start + LoadOffset;
+    at_tick(load_tick - 20);
+    tod_read();
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // rate +1 at the command, register rewritten after the first load
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE +1 at SLEW_START, written -2^28 after the first load";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 1);
+    wr(AddrSlewTicks, 100000);
+    command(CmdSlewStart);
+    start_sequencer();
+    load_tick = seq.cycle_start + LoadOffset;
+    cycle = seq.future_cycle_start(1) - seq.cycle_start;
+    at_tick(load_tick + 3);
+    wr(AddrSlewRate, 32'hF000_0000);
+    at_tick(load_tick + cycle + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 100000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // rate and command between a boundary and its load, command 10 ticks ahead of the load
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START between boundary and load, +2^28 before";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    wr(AddrSlewRate, 32'(SlewMax));
+    wr(AddrSlewTicks, 3000);
+    start_sequencer();
+    boundary = seq.future_cycle_start(1);
+    load_tick = boundary + LoadOffset;
+    at_tick(boundary + 100 - 2);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    at_tick(load_tick - 10 - 2);
+    command(CmdSlewStart);
+    if (last_access_tick != load_tick - 10)
+      $fatal(1, "testbench: SLEW_START placed at %0d", last_access_tick);
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+
+    // command after a load starts at the next one, with the rate of the command
+    apply_reset(5);
+    tod_stimulus = "SLEW_RATE -2^28 and SLEW_START after a load, +2^28 after the command";
+    $display("tick %0d: %s", now_tick(), tod_stimulus);
+    wr(AddrTps, 1000000);
+    start_sequencer();
+    boundary = seq.future_cycle_start(1);
+    cycle = seq.future_cycle_start(2) - boundary;
+    load_tick = boundary + LoadOffset;
+    at_tick(load_tick + 10 - 2);
+    wr(AddrSlewRate, 32'(-SlewMax));
+    wr(AddrSlewTicks, 3000);
+    command(CmdSlewStart);
+    wr(AddrSlewRate, 32'(SlewMax));
+    load_tick += cycle;
+    at_tick(load_tick - 20);
+    tod_read();
+    at_tick(load_tick + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(load_tick + 3000 + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+    tod_stimulus = "";
+  endtask
+
+  // wait for the model's next 1PPS and return in the tick after the wrapping update
+  task automatic wait_wrap(longint limit, output bit seen);
+    longint wraps = tod.wraps;
+    longint last = now_tick() + limit;
+    seen = 0;
+    while (now_tick() < last) begin
+      @(negedge clk);
+      #1;
+      if (tod.wraps != wraps) begin
+        seen = 1;
+        return;
+      end
+    end
+  endtask
+
+  // pps_fine_o when TPS is written below the count
+  task automatic test_pps_fine_wrap();
+    longint distances[] = '{300, 301, 450, 451, 2, 3};
+    bit seen;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrPpsWidth, 20);
+    foreach (distances[k]) begin
+      longint count;
+      longint tps;
+      wr(AddrTps, 100000);
+      while (tod.ticks < 2000) @(negedge clk);
+      #1;
+
+      // the count shown in the access tick, two ticks from now
+      count = tod.ticks + 2;
+      tps = count - distances[k];
+      tod_stimulus = $sformatf("TPS written %0d with the count at %0d", tps, count);
+      wr(AddrTps, 32'(tps));
+      wait_wrap(20, seen);
+      if (!seen) begin
+        fail($sformatf("%s: the model saw no wrap", tod_stimulus));
+        continue;
+      end
+      if (tod.pps_fine != 0 || tod.ticks < 1)
+        $fatal(1, "testbench: the wrap left %0d ticks, fine %0d", tod.ticks, tod.pps_fine);
+      $display("tick %0d: %s, wrapped to %0d, pps_o %0b pps_fine_o %0d", now_tick(), tod_stimulus,
+               tod.ticks, pps, pps_fine);
+      if (pps !== 1'b1 || pps_fine !== 4'd0)
+        fail($sformatf("%s: the wrap left %0d ticks, pps_o %0b pps_fine_o %0d in the rising tick, 1 and 0 expected",
+             tod_stimulus, tod.ticks, pps, pps_fine));
+      wait_ticks(40);
+    end
+    tod_stimulus = "";
+  endtask
+
+  // TOD_SEC written next to a wrapping update, lead ticks ahead of it
+  typedef struct {
+    longint    lead;
+    bit [31:0] data;
+    bit [3:0]  strb;
+  } sec_case_t;
+
+  task automatic test_tod_sec_write();
+    sec_case_t cases[] = '{
+        '{1, 32'h0000_9000, 4'hF},
+        '{1, 32'h0000_7000, 4'h0},
+        '{0, 32'h0000_6000, 4'h0},
+        '{0, 32'h0000_A000, 4'hF},
+        '{1, 32'h0000_5500, 4'h2}
+    };
+    longint tps = 3000;
+    bit [31:0] data;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrTps, 32'(tps));
+    wr(AddrPpsWidth, 20);
+    foreach (cases[k]) begin
+      longint access;
+      bit [31:0] sec_before;
+      bit [31:0] expected;
+
+      // access phase in w - lead, with the wrap at the end of tick w
+      align_tod(tps - 1 - cases[k].lead, 2);
+      access = now_tick() + 2;
+      sec_before = 32'(tod.sec);
+      if (cases[k].lead == 0 && cases[k].strb == 4'hF) expected = cases[k].data;
+      else expected = merge_lanes(sec_before, cases[k].data, cases[k].strb) + 1;
+      tod_stimulus = $sformatf("TOD_SEC written 0x%08h with PSTRB %04b in tick %0d, w - %0d",
+                               cases[k].data, cases[k].strb, access, cases[k].lead);
+      wr(AddrTodSec, cases[k].data, cases[k].strb);
+      if (last_access_tick != access) $fatal(1, "testbench: TOD_SEC written at %0d", last_access_tick);
+      wait_ticks(4);
+      rd(AddrTodTicks, data);
+      rd(AddrTodSec, data);
+      $display("tick %0d: %s, seconds 0x%08h before, TOD_SEC 0x%08h", access, tod_stimulus,
+               sec_before, data);
+      if (data !== expected)
+        fail($sformatf("%s, seconds 0x%08h before: TOD_SEC 0x%08h, expected 0x%08h", tod_stimulus,
+             sec_before, data, expected));
+    end
+    tod_stimulus = "";
+  endtask
+
+  // ticks with pps_o high, from this one on
+  task automatic count_pps_high(longint ticks, output longint high);
+    high = pps === 1'b1 ? 1 : 0;
+    for (longint n = 1; n < ticks; n++) begin
+      @(negedge clk);
+      #1;
+      if (pps === 1'b1) high++;
+    end
+  endtask
+
+  // PPS_WIDTH written 0 during a pulse
+  task automatic test_pps_width_zero();
+    longint tps = 500;
+    longint high;
+    bit seen;
+
+    watchdog_ticks = 200000;
+    apply_reset(5);
+    wr(AddrTps, 32'(tps));
+    wr(AddrPpsWidth, 700);
+    repeat (3) wait_wrap(2 * tps, seen);
+    if (pps !== 1'b1) fail("PPS_WIDTH 700 at TPS 500: pps_o is not held high");
+
+    // a restart of width 0
+    align_tod(tps / 2, 2);
+    tod_stimulus = "PPS_WIDTH written 0 while pps_o is high";
+    wr(AddrPpsWidth, 0);
+    wait_wrap(2 * tps, seen);
+    $display("tick %0d: %s, pps_o %0b in the tick after the wrap", now_tick(), tod_stimulus, pps);
+    if (!seen || pps !== 1'b0)
+      fail($sformatf("%s: pps_o %0b in the tick after the next wrap, 0 expected", tod_stimulus, pps));
+    wait_ticks(1);
+    count_pps_high(3 * tps, high);
+    if (high != 0)
+      fail($sformatf("%s: pps_o high in %0d ticks of the next three seconds, 0 expected",
+           tod_stimulus, high));
+
+    // width 0 from a low pps_o, then a normal pulse
+    tod_stimulus = "PPS_WIDTH 50 after a width of 0";
+    align_tod(tps / 2, 2);
+    wr(AddrPpsWidth, 50);
+    wait_wrap(2 * tps, seen);
+    count_pps_high(tps, high);
+    if (high != 50)
+      fail($sformatf("%s: pps_o high for %0d ticks, 50 expected", tod_stimulus, high));
+    align_tod(tps / 2, 2);
+    tod_stimulus = "PPS_WIDTH written 0 while pps_o is low";
+    wr(AddrPpsWidth, 0);
+    count_pps_high(3 * tps, high);
+    if (high != 0)
+      fail($sformatf("%s: pps_o high in %0d ticks of the next three seconds, 0 expected",
+           tod_stimulus, high));
+    tod_stimulus = "";
+  endtask
+
+  // WORD_SAT when the clamp of nominal + y acts
+  task automatic run_word_sat(bit high, longint delta);
+    stage_t image = short_image();
+    longint nominal = high ? WordMax - (64'd1 << 16) : (64'd1 << 16);
+    int loads = 0;
+    int inner_clamps = 0;
+    int flag_errors = 0;
+    string first_error;
+    bit [31:0] status;
+
+    apply_reset(5);
+    stage = reset_image;
+    seq.cfg = decode(stage);
+    image[AddrNominalLo] = nominal[31:0];
+    image[AddrNominalHi] = 32'(nominal[47:32]);
+    image[AddrDelta] = 32'(delta);
+    image[AddrKp] = gain(18, 1 << 20);
+    image[AddrKi] = gain(18, 1 << 20);
+    image[AddrLockThr] = 0;
+    write_stage(image);
+    commit_ok("word saturation");
+
+    // y runs up with a high nominal and down with a low one
+    servo_amplitude = high ? 1000 : -1000;
+    servo_drive = 1;
+    start_sequencer();
+    command(CmdGo);
+    while (loads < 32) begin
+      longint y;
+      longint x;
+      int step;
+      int_word_t expected;
+      bit [47:0] word;
+
+      @(negedge clk);
+      #1;
+      if (syn_int_load !== 1'b1) continue;
+      loads++;
+      word = syn_int_word;
+      y = sext48(syn_out_word);
+      step = seq.step;
+      x = (step == 0 || step == 3) ? delta : -delta;
+      expected = interrogation_word(nominal, y, x);
+      if (nominal + y < 0 || nominal + y > WordMax) inner_clamps++;
+      if (longint'(word) != expected.word)
+        fail($sformatf("NOMINAL 0x%012h, y %0d, x %0d: syn_int_word_o 0x%012h, expected 0x%012h",
+             nominal, y, x, word, expected.word));
+      wait_ticks(20);
+      rd(AddrStatus, status);
+      if (status[14] != expected.clamped) begin
+        if (flag_errors == 0)
+          first_error = $sformatf(
+              "NOMINAL 0x%012h, y %0d, x %0d (step %0d), word 0x%012h: STATUS 0x%08h, WORD_SAT %0b expected",
+              nominal, y, x, step, word, status, expected.clamped);
+        flag_errors++;
+      end
+    end
+    stop_sequencer();
+    servo_drive = 0;
+    adc_code = DefaultCode;
+    $display("NOMINAL 0x%012h DELTA %0d: %0d loads, nominal + y out of range in %0d", nominal,
+             delta, loads, inner_clamps);
+    if (flag_errors > 0)
+      fail($sformatf("%s (WORD_SAT wrong after %0d of %0d loads)", first_error, flag_errors, loads));
+    if (inner_clamps < 8)
+      $fatal(1, "testbench: nominal + y left the word range in only %0d loads", inner_clamps);
+  endtask
+
+  task automatic test_word_sat_inner();
+    watchdog_ticks = 1500000;
+    run_word_sat(1, 0);
+    run_word_sat(0, 0);
+    run_word_sat(1, 1 << 12);
+    run_word_sat(0, 1 << 12);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1631,6 +2092,12 @@ module tb_ctl;
       "irq_all": test_irq_all();
       "reset_mid": test_reset_mid();
       "rand_init": test_rand_init();
+      "mode_cmd_boundary": test_mode_cmd_boundary();
+      "slew_rate_latch": test_slew_rate_latch();
+      "pps_fine_wrap": test_pps_fine_wrap();
+      "tod_sec_write": test_tod_sec_write();
+      "pps_width_zero": test_pps_width_zero();
+      "word_sat_inner": test_word_sat_inner();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
