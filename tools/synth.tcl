@@ -30,3 +30,13 @@ report_cell_usage > $out/cells.rpt
 report_checks -path_count 5 -digits 1 > $out/timing.rpt
 report_worst_slack -max -digits 1 > $out/wns.rpt
 report_worst_slack -min -digits 1 > $out/whs.rpt
+
+# worst path between each pair of clocks
+foreach source [all_clocks] {
+  foreach target [all_clocks] {
+    if {$source ne $target} {
+      report_checks -from $source -to $target -format end -group_path_count 1 -digits 1 \
+        > $out/crossing_[get_name $source]_[get_name $target].rpt
+    }
+  }
+}
