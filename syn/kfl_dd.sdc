@@ -5,9 +5,32 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_dmtd -period $helper_period [get_ports clk_dmtd_i]
 set_clock_uncertainty 50 [get_clocks {clk clk_dmtd}]
 
-# the domains meet only through synchronizers and four-phase handshakes whose
-# data are held stable while the request is seen
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks clk_dmtd]
+# crossings
+# The clocks have no phase relation, so every path between them is bounded to
+# one period of the receiving clock, without clock latency, in place of a
+# check between edges. The handshake's transfer times, counted in edges, hold
+# only while each crossing path arrives within one receiving cycle.
+set crossings [list clk clk_dmtd $helper_period clk_dmtd clk $clock_period]
+
+foreach {source target bound} $crossings {
+  # held word of each kfl_dd_cdc, loaded two receiving edges or more after
+  # its request reaches the synchronizer
+  set_max_delay $bound -ignore_clock_latency -from [get_cells -hierarchical *.src_data_q*] \
+    -to [get_clocks $target]
+
+  # First flop of each kfl_sync that the other clock feeds: req and ack of the
+  # handshakes and the helper-domain levels. The mixers match too, because
+  # the input delays of dd_clk_i name clk_dmtd, and keep the tighter bound of
+  # their pins below.
+  set_max_delay $bound -ignore_clock_latency -from [get_clocks $source] \
+    -to [get_pins -hierarchical *.meta_q*/D]
+}
+
+# A synchronizer's first flop may take either value, and a held word does not
+# change from its request until the receiving side has loaded it, so the
+# crossings have no hold requirement.
+set_false_path -hold -from [get_clocks clk] -to [get_clocks clk_dmtd]
+set_false_path -hold -from [get_clocks clk_dmtd] -to [get_clocks clk]
 
 set data_inputs [list psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*]
 set data_outputs [all_outputs]
