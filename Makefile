@@ -4,9 +4,9 @@ include pnr/pnr.mk
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
 
-# blocks: top, file list, constraints, layout settings and area target; the
-# test lists of the DDMTD block are dv/tests/dd_*.list and those of the GNSS
-# block dv/tests/gnss_*.list
+# blocks: top, file list, constraints, layout settings, area target and the
+# clocks whose crossing paths must be bounded; the test lists of the DDMTD
+# block are dv/tests/dd_*.list and those of the GNSS block dv/tests/gnss_*.list
 BLOCKS       = kfl dd gnss
 BLOCK       ?= kfl
 kfl_TOP      = kfl_top
@@ -19,6 +19,7 @@ dd_RTL       = rtl/kfl_dd.f
 dd_SDC       = syn/kfl_dd.sdc
 dd_PNR       = pnr/kfl_dd.mk
 dd_AREA      = 5000
+dd_CROSSINGS = clk:clk_dmtd clk_dmtd:clk
 gnss_TOP     = kfl_gnss_top
 gnss_RTL     = rtl/kfl_gnss.f
 gnss_SDC     = syn/kfl_gnss.sdc
@@ -94,7 +95,8 @@ synth:
 	SYNTH_OUT=$(SYN_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SLOW_LIBS="$(SLOW_LIBS)" \
 	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" RTL_LIST=$(RTL_LIST) SDC=$(SDC) TOP=$(TOP) \
 	  $(SYNTH_CMD) > $(SYN_DIR)/synth.log 2>&1 || (tail -30 $(SYN_DIR)/synth.log; exit 1)
-	python3 syn/report.py $(SYN_DIR) --area-target $($(BLOCK)_AREA)
+	python3 syn/report.py $(SYN_DIR) --area-target $($(BLOCK)_AREA) \
+	  $(addprefix --crossing ,$($(BLOCK)_CROSSINGS))
 
 # line, branch and cover-point coverage of each block in its own folder; every
 # block is measured before the target fails, so one block's failure does not

@@ -27,6 +27,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--area-target", type=float, required=True, help="um2")
+    parser.add_argument("--crossing", action="append", default=[], metavar="FROM:TO",
+                        help="clocks whose crossing paths must be timed and met")
     opts = parser.parse_args()
     out = pathlib.Path(opts.out)
     area_target = opts.area_target
@@ -47,6 +49,21 @@ def main():
     print(f"worst setup slack   {setup:10.1f} ps    target >= 0")
     print(f"worst hold slack    {hold}")
     misses = []
+    for pair in opts.crossing:
+        source, _, target = pair.partition(":")
+        path = out / f"crossing_{source}_{target}.rpt"
+        if not path.exists():
+            sys.exit(f"synthesis report: {path} is missing")
+        match = re.search(r"^Endpoint (\S+), slack (-?[0-9.]+)", path.read_text(), re.M)
+        if not match:
+            print(f"crossing {source} to {target}   no timed path")
+            misses.append(f"crossing {source} to {target}")
+            continue
+        slack = float(match.group(2))
+        print(f"crossing {source} to {target} worst slack {slack:.1f} ps    target >= 0")
+        print(f"  at {match.group(1)}")
+        if slack < 0:
+            misses.append(f"crossing {source} to {target}")
     if area >= area_target:
         misses.append("area")
     if multipliers != MULTIPLIERS:
