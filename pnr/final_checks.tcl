@@ -43,10 +43,41 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Paths between clocks at each corner, one per endpoint. Each must be bounded by
+# a maximum delay exception, because the clocks have no phase relation and a
+# check between their edges has no meaning.
+foreach corner $::env(CORNERS) {
+  foreach source [all_clocks] {
+    foreach target [all_clocks] {
+      if {$source eq $target} {
+        continue
+      }
+      set paths [find_timing_paths -from $source -to $target -path_delay max -corner $corner \
+        -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1]
+      set bounded 0
+      foreach path $paths {
+        if {[$path is_path_delay]} {
+          incr bounded
+        }
+      }
+      set slack none
+      set endpoint none
+      if {[llength $paths] > 0} {
+        set slack [get_property [lindex $paths 0] slack]
+        set endpoint [get_full_name [get_property [lindex $paths 0] endpoint]]
+      }
+      set hold [find_timing_paths -from $source -to $target -path_delay min -corner $corner \
+        -group_path_count 1000000 -endpoint_path_count 1]
+      lappend lines "crossing [get_name $source] [get_name $target] $corner [llength $paths]\
+        $bounded [llength $hold] $slack $endpoint"
+    }
+  }
+}
+
 # Inputs whose delays must match, each to the one register that samples it.
-# The delay runs from the pin to the register's D pin, and the clock arrival
-# at the same register is given beside it, because the two together set the
-# sampling instant.
+# The delay runs from the pin to the register's D pin, and the arrival of the
+# capturing clock at the same register is given beside it, because the two
+# together set the sampling instant.
 if {[info exists ::env(MATCHED_INPUTS)] && $::env(MATCHED_INPUTS) ne ""} {
   foreach port [get_ports $::env(MATCHED_INPUTS)] {
     set name [get_full_name $port]
@@ -57,27 +88,29 @@ if {[info exists ::env(MATCHED_INPUTS)] && $::env(MATCHED_INPUTS) ne ""} {
     if {[llength $endpoints] != 1} {
       continue
     }
-    set register [get_cells -of_objects $endpoints]
+    set register [get_full_name [get_cells -of_objects $endpoints]]
     foreach corner $::env(CORNERS) {
       set delays {}
+      set clocks {}
       foreach edge {rise fall} {
         set path [find_timing_paths -${edge}_from $port -to $endpoints -path_delay max \
           -corner $corner]
         if {[llength $path] != 1} {
           lappend delays none
+          lappend clocks none
           continue
         }
         set points [get_property $path points]
         lappend delays [expr {[get_property [lindex $points end] arrival]
           - [get_property [lindex $points 0] arrival]}]
+        set clock none
+        if {![catch {get_property [$path target_clk_path] pin} pin]
+            && [get_full_name [get_cells -of_objects $pin]] eq $register} {
+          set clock [get_property [$path target_clk_path] arrival]
+        }
+        lappend clocks $clock
       }
-      set path [find_timing_paths -from $register -path_delay max -corner $corner \
-        -group_path_count 1]
-      set clock none
-      if {[llength $path] == 1} {
-        set clock [get_property [lindex [get_property $path points] 0] arrival]
-      }
-      lappend lines "matched_delay $name $corner [join $delays] $clock"
+      lappend lines "matched_delay $name $corner [join $delays] [join $clocks]"
     }
   }
 }

@@ -32,7 +32,8 @@ GLS_CELLS    = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GL
 GLS_TESTS    = $($(BLOCK)_GLS_TESTS)
 GLS_RESET    = $($(BLOCK)_GLS_RESET)
 
-PNR_REPORT_ARGS = --design $(TOP) $(if $($(BLOCK)_MATCHED_INPUTS),--matched $($(BLOCK)_MATCHED_INPUTS) \
+PNR_REPORT_ARGS = --design $(TOP) $(addprefix --crossing ,$($(BLOCK)_CROSSINGS)) \
+                  $(if $($(BLOCK)_MATCHED_INPUTS),--matched $($(BLOCK)_MATCHED_INPUTS) \
                   --matched-endpoint '$($(BLOCK)_MATCHED_REG)' --matched-spread $($(BLOCK)_MATCHED_SPREAD))
 
 .PHONY: pnr pnr-check equiv gls release

@@ -62,6 +62,7 @@ def read_final_checks(report, path):
     groups = {}
     endpoints = {}
     matched = {}
+    crossings = {}
     lines = path.read_text().splitlines()
     if not lines or lines[-1] != "complete":
         report.stop(f"{path} does not end with its closing line")
@@ -75,13 +76,17 @@ def read_final_checks(report, path):
             groups[(words[1], words[2], words[3])] = number(report, path, words[4])
         elif len(words) == 3 and words[0] == "matched_endpoint":
             endpoints.setdefault(words[1], []).append(words[2])
-        elif len(words) == 6 and words[0] == "matched_delay":
+        elif len(words) == 7 and words[0] == "matched_delay":
             matched[(words[1], words[2])] = [number(report, path, w) for w in words[3:]]
+        elif len(words) == 9 and words[0] == "crossing" and all(w.isdigit() for w in words[4:7]):
+            paths, bounded, hold = (int(w) for w in words[4:7])
+            crossings[(words[1], words[2], words[3])] = (
+                paths, bounded, hold, number(report, path, words[7]), words[8])
         elif len(words) == 2 and re.fullmatch(r"-?\d+", words[1]):
             values[words[0]] = int(words[1])
         else:
             report.stop(f"{path}: line not understood: {line}")
-    return values, unrouted, groups, endpoints, matched
+    return values, unrouted, groups, endpoints, matched, crossings
 
 
 def count_drc(report, path):
@@ -166,6 +171,43 @@ def bus_bits(ports, bus):
     return [p for p in ports if p == bus or re.fullmatch(re.escape(bus) + r"\[\d+\]", p)]
 
 
+def spread(values):
+    values = list(values)
+    return max(values) - min(values)
+
+
+def crossing_section(report, opts, clocks, crossings):
+    asked = set()
+    for pair in opts.crossing:
+        source, _, target = pair.partition(":")
+        if source not in clocks or target not in clocks or source == target:
+            report.stop(f"crossing {pair} does not name two clocks of the final constraints")
+        asked.add((source, target))
+    for source in sorted(clocks):
+        for target in sorted(clocks):
+            if source == target:
+                continue
+            for corner in CORNERS:
+                if (source, target, corner) not in crossings:
+                    report.stop(f"final checks give no crossing from {source} to {target} at {corner}")
+                paths, bounded, hold, slack, endpoint = crossings[(source, target, corner)]
+                label = f"crossing {source} to {target} {corner}"
+                if (source, target) not in asked:
+                    report.row(f"{label} endpoints", f"{paths}", "= 0, no crossing expected",
+                               paths == 0)
+                    continue
+                report.row(f"{label} endpoints", f"{paths}", "> 0", paths > 0)
+                report.row(f"{label} unbounded", f"{paths - bounded}", "= 0", paths == bounded)
+                if slack is None:
+                    report.row(f"{label} worst slack", "no paths", "timed paths", False)
+                else:
+                    report.row(f"{label} worst slack", f"{slack:.1f} ps", ">= 0", slack >= 0)
+                    print(f"  at {endpoint}, {hold} endpoints with a hold check")
+    unknown = sorted({p for p in crossings if p[0] not in clocks or p[1] not in clocks})
+    if unknown:
+        report.stop(f"final checks give crossings of unknown clocks: {unknown[0]}")
+
+
 def matched_section(report, opts, ports, endpoints, matched):
     bits = bus_bits(ports["input"], opts.matched)
     if not bits:
@@ -189,27 +231,23 @@ def matched_section(report, opts, ports, endpoints, matched):
         for bit in bits:
             if (bit, corner) not in matched:
                 report.stop(f"final checks give no matched delay of {bit} at {corner}")
-            rise, fall, clock = matched[(bit, corner)]
-            if rise is None or fall is None:
-                report.row(f"{bit} pin to sampling D {corner}", "no path", "a timed path", False)
+            rise, fall, clock_rise, clock_fall = matched[(bit, corner)]
+            if None in (rise, fall, clock_rise, clock_fall):
+                report.row(f"{bit} pin to sampling D {corner}", "no path or clock",
+                           "a timed path to a clocked register", False)
                 continue
-            rows[bit] = (rise, fall, clock)
-            clock_text = "none" if clock is None else f"{clock:.1f}"
+            rows[bit] = (rise, fall, clock_rise, clock_fall)
             report.row(f"{bit} pin to sampling D {corner}", f"rise {rise:.1f} / fall {fall:.1f} ps",
-                       f"(clock at the register {clock_text} ps)", True)
+                       f"(clock at the register {clock_rise:.1f} / {clock_fall:.1f} ps)", True)
         if len(rows) != len(bits):
             continue
-        spreads = [max(v[i] for v in rows.values()) - min(v[i] for v in rows.values())
-                   for i in (0, 1)]
-        report.row(f"{opts.matched} delay spread {corner}",
-                   f"rise {spreads[0]:.1f} / fall {spreads[1]:.1f} ps",
-                   f"< {opts.matched_spread:g} ps", max(spreads) < opts.matched_spread)
-        clocks = [v[2] for v in rows.values()]
-        if None in clocks:
-            report.row(f"clock skew at the sampling registers {corner}", "unknown", "", False)
-        else:
-            report.row(f"clock skew at the sampling registers {corner}",
-                       f"{max(clocks) - min(clocks):.1f} ps", "", True)
+        spreads = [spread(v[i] for v in rows.values()) for i in range(4)]
+        print(f"  pin to D spread {corner}: rise {spreads[0]:.1f} / fall {spreads[1]:.1f} ps, "
+              f"clock skew at the registers {max(spreads[2:]):.1f} ps")
+        offsets = [spread(v[i] - v[i + 2] for v in rows.values()) for i in (0, 1)]
+        report.row(f"{opts.matched} D minus clock spread {corner}",
+                   f"rise {offsets[0]:.1f} / fall {offsets[1]:.1f} ps",
+                   f"< {opts.matched_spread:g} ps", max(offsets) < opts.matched_spread)
 
 
 def main():
@@ -220,6 +258,8 @@ def main():
                         "matched delays")
     parser.add_argument("--matched-endpoint", help="register that samples bit {bit}")
     parser.add_argument("--matched-spread", type=float, help="ps")
+    parser.add_argument("--crossing", action="append", default=[], metavar="FROM:TO",
+                        help="clocks whose crossing paths must all be bounded")
     opts = parser.parse_args()
     if opts.matched and (opts.matched_endpoint is None or opts.matched_spread is None):
         parser.error("--matched needs --matched-endpoint and --matched-spread")
@@ -231,7 +271,7 @@ def main():
 
     final = read_json(report, logs / "6_report.json")
     route = read_json(report, logs / "5_2_route.json")
-    values, unrouted, groups, endpoints, matched = read_final_checks(
+    values, unrouted, groups, endpoints, matched, crossings = read_final_checks(
         report, reports / "final_checks.txt")
     ports = expand_ports(report, results / "6_final.v", opts.design)
     delays, clocks = read_port_delays(report, results / "6_final.sdc")
@@ -320,6 +360,8 @@ def main():
                f"all {timed_ports}", not missing)
     for item in missing[:20]:
         print(f"  no {item.split()[1]} delay: {item.split()[0]}")
+
+    crossing_section(report, opts, set(clocks.values()), crossings)
 
     if opts.matched:
         matched_section(report, opts, ports, endpoints, matched)
