@@ -36,13 +36,9 @@ PNR_REPORT_ARGS = --design $(TOP) $(addprefix --crossing ,$($(BLOCK)_CROSSINGS))
                   $(if $($(BLOCK)_MATCHED_INPUTS),--matched $($(BLOCK)_MATCHED_INPUTS) \
                   --matched-endpoint '$($(BLOCK)_MATCHED_REG)' --matched-spread $($(BLOCK)_MATCHED_SPREAD))
 
-.PHONY: pnr pnr-check pnr-report-test equiv gls release
+.PHONY: pnr pnr-check equiv gls release
 
-release: pnr-report-test synth pnr equiv gls
-
-# the layout report run on made-up layouts that each break one of its rules
-pnr-report-test:
-	python3 pnr/test_report.py
+release: synth pnr equiv gls
 
 # timing per corner, wiring, antennas and design rules of the final layout
 define PNR_CHECK

@@ -10,9 +10,13 @@ set_clock_uncertainty 50 [get_clocks {clk clk_dmtd}]
 # one period of the receiving clock, without clock latency, in place of a
 # check between edges. The handshake's transfer times, counted in edges, hold
 # only while each crossing path arrives within one receiving cycle.
-set crossings [list clk clk_dmtd $helper_period clk_dmtd clk $clock_period]
+# Into the system clock the synchronizer bound is half a period: the phase
+# detector judges a LOS toggle one tick after it, which holds only while bits
+# launched at one helper edge settle at most one system edge apart.
+set crossings [list clk clk_dmtd $helper_period $helper_period \
+  clk_dmtd clk $clock_period [expr {$clock_period / 2}]]
 
-foreach {source target bound} $crossings {
+foreach {source target bound sync_bound} $crossings {
   # held word of each kfl_dd_cdc, loaded two receiving edges or more after
   # its request reaches the synchronizer
   set_max_delay $bound -ignore_clock_latency -from [get_cells -hierarchical *.src_data_q*] \
@@ -22,7 +26,7 @@ foreach {source target bound} $crossings {
   # handshakes and the helper-domain levels. The mixers match too, because
   # the input delays of dd_clk_i name clk_dmtd, and keep the tighter bound of
   # their pins below.
-  set_max_delay $bound -ignore_clock_latency -from [get_clocks $source] \
+  set_max_delay $sync_bound -ignore_clock_latency -from [get_clocks $source] \
     -to [get_pins -hierarchical *.meta_q*/D]
 }
 
