@@ -205,6 +205,7 @@ module kfl_gnss_reg
   logic bad_write;
   logic refused;
   logic write_ok;
+  logic strobed_ok;
   logic read_ok;
   logic [DataW-1:0] lane_mask;
   logic [DataW-1:0] read_data;
@@ -298,6 +299,9 @@ module kfl_gnss_reg
   assign refused  = !aligned || !mapped || (write && (read_only || bad_write));
   assign write_ok = access && write && !refused;
   assign read_ok  = access && !write && !refused;
+
+  // a write with no byte strobe stages, commits and loads nothing
+  assign strobed_ok = write_ok && |apb_i.pstrb;
 
   logic [NumSet-1:0][DataW-1:0] set_d;
 
@@ -430,8 +434,8 @@ module kfl_gnss_reg
   logic a_hi_write;
   logic d_hi_write;
 
-  assign a_hi_write = write_ok && addr == RegAHi;
-  assign d_hi_write = write_ok && addr == RegDHi;
+  assign a_hi_write = strobed_ok && addr == RegAHi;
+  assign d_hi_write = strobed_ok && addr == RegDHi;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,10 +447,10 @@ module kfl_gnss_reg
     end else begin
       a_load_q <= a_hi_write;
       d_load_q <= d_hi_write;
-      if (write_ok && addr == RegALo) begin
+      if (strobed_ok && addr == RegALo) begin
         a_lo_stage_q <= merge(srv_stat_i.a[DataW-1:0], apb_i.pwdata, lane_mask);
       end
-      if (write_ok && addr == RegDLo) begin
+      if (strobed_ok && addr == RegDLo) begin
         d_lo_stage_q <= merge(srv_stat_i.d[DataW-1:0], apb_i.pwdata, lane_mask);
       end
       if (a_hi_write) begin
@@ -488,8 +492,8 @@ module kfl_gnss_reg
       qerr_wr_q <= 1'b0;
       qerr_q <= '0;
     end else begin
-      qerr_wr_q <= write_ok && addr == RegQerr;
-      if (write_ok && addr == RegQerr) begin
+      qerr_wr_q <= strobed_ok && addr == RegQerr;
+      if (strobed_ok && addr == RegQerr) begin
         qerr_q.err <= qerr_err_new;
         qerr_q.tag <= qerr_tag_new;
       end
@@ -506,8 +510,12 @@ module kfl_gnss_reg
   logic slew_stop_q;
   logic sec_load_q;
   logic [TickW-1:0] sec_value_q;
+  logic [StrbW-1:0] sec_strb_q;
+  logic [DataW-1:0] sec_mask;
+  logic sec_write;
 
   assign cmd_write = write_ok && addr == RegCmd && apb_i.pstrb[0];
+  assign sec_write = strobed_ok && addr == RegSecSet;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,14 +524,24 @@ module kfl_gnss_reg
       slew_stop_q <= 1'b0;
       sec_load_q <= 1'b0;
       sec_value_q <= '0;
+      sec_strb_q <= '0;
     end else begin
       step_q <= cmd_write && apb_i.pwdata[CmdTodStep];
       slew_start_q <= cmd_write && apb_i.pwdata[CmdSlewStart];
       slew_stop_q <= cmd_write && apb_i.pwdata[CmdSlewStop];
-      sec_load_q <= write_ok && addr == RegSecSet;
-      if (write_ok && addr == RegSecSet) begin
-        sec_value_q <= merge(tod_stat_i.sec, apb_i.pwdata, lane_mask);
+      sec_load_q <= sec_write;
+      if (sec_write) begin
+        sec_value_q <= apb_i.pwdata;
+        sec_strb_q <= apb_i.pstrb;
       end
+    end
+  end
+
+  // The lanes of SEC_SET that were not strobed are taken from the seconds in the load tick, not
+  // the access tick, so a wrap at the end of the access tick is kept.
+  always_comb begin
+    for (int unsigned b = 0; b < StrbW; b++) begin
+      sec_mask[8*b+:8] = {8{sec_strb_q[b]}};
     end
   end
 
@@ -650,7 +668,7 @@ module kfl_gnss_reg
     tod_ctrl_o.tps = set_q[SetTps][TickW-1:0];
     tod_ctrl_o.pps_width = set_q[SetPpsWidth][TickW-1:0];
     tod_ctrl_o.sec_load = sec_load_q;
-    tod_ctrl_o.sec_value = sec_value_q;
+    tod_ctrl_o.sec_value = merge(tod_stat_i.sec, sec_value_q, sec_mask);
     tod_ctrl_o.step = step_q;
     tod_ctrl_o.step_ticks = set_q[SetStepTicks][TickW-1:0];
     tod_ctrl_o.step_fine = set_q[SetStepFine][FineW-1:0];
@@ -675,8 +693,15 @@ module kfl_gnss_reg
   a_refused_write_no_effect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     access && write && refused |=> $stable(set_q) && $stable(a_lo_stage_q)
-    && $stable(d_lo_stage_q) && $stable(qerr_q) && $stable(sec_value_q)
+    && $stable(d_lo_stage_q) && $stable(qerr_q) && $stable(sec_value_q) && $stable(sec_strb_q)
     && (irq_raw_q & $past(irq_raw_q)) == $past(irq_raw_q)
+    && !qerr_wr_o && !a_load_q && !d_load_q && !step_q && !slew_start_q && !slew_stop_q
+    && !sec_load_q);
+
+  a_unstrobed_write_no_action :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && write && apb_i.pstrb == '0 |=> $stable(set_q) && $stable(a_lo_stage_q)
+    && $stable(d_lo_stage_q) && $stable(qerr_q) && $stable(sec_value_q) && $stable(sec_strb_q)
     && !qerr_wr_o && !a_load_q && !d_load_q && !step_q && !slew_start_q && !slew_stop_q
     && !sec_load_q);
 
