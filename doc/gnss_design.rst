@@ -197,12 +197,15 @@ no change, a forward wrap (+1 with the tick count falling) or a backward wrap
 (-1 with the count moving from the lower half to the upper half). Any other
 change, a tick count at or above ``TPS``, or unchanged seconds while the
 count moves from the last quarter of the second to the first, re-bases C to
-s - 1 when ``t < TPS/2`` and to s otherwise, without a close. A load that
-leaves the seconds where the time scale would have had them is not seen and
-changes nothing. A re-base keeps the state of the open slot (a pulse already
-seen or accepted, and ``follows``). While the tick count is at or above
-``TPS``, after TPS was lowered, each tick re-bases and no burst of closes is
-issued. A change of TPS moves ``TPS/2`` and can close one slot.
+s - 1 when ``t < TPS/2`` and to s otherwise, without a close. The quarter
+test compares the previous and the present count with the quarters of the
+TPS that made the present count. In a tick in which TPS changes, both counts
+are therefore judged against the new TPS, and the change is not taken for a
+load. A load that leaves the seconds where the time scale would have had them
+is not seen and changes nothing. A re-base keeps the state of the open slot
+(a pulse already seen or accepted, and ``follows``). While the tick count is
+at or above ``TPS``, after TPS was lowered, each tick re-bases and no burst
+of closes is issued. A change of TPS moves ``TPS/2`` and can close one slot.
 
 A qualified pulse belongs to slot C + 1, with C as it stands after any close
 in its qualification tick. When a slot closes in that tick, the close

@@ -24,27 +24,38 @@ module fv_gnss_pps
 
   typedef logic signed [PosW-1:0] pos_t;
 
-  // reset first, TPS small and held
+  // reset first, TPS small
   // the proof starts from these initial values
   logic started = 1'b0;
   kfl_gnss_pps_cfg_t cfg_q;
+  kfl_gnss_pps_cfg_t cfg_qq;
 
   always_ff @(posedge clk_i) begin
     started <= 1'b1;
     cfg_q   <= cfg_i;
+    cfg_qq  <= cfg_q;
   end
 
   pos_t tps;
   pos_t half;
+  pos_t tps_made;
+  pos_t half_made;
+  pos_t half_made_past;
 
   assign tps  = pos_t'(cfg_i.tps[PosW-2:0]);
   assign half = pos_t'(cfg_i.tps[PosW-2:1]);
 
+  // a count is judged against the TPS that made it, the one of the tick before
+  assign tps_made = pos_t'(cfg_q.tps[PosW-2:0]);
+  assign half_made = pos_t'(cfg_q.tps[PosW-2:1]);
+  assign half_made_past = pos_t'(cfg_qq.tps[PosW-2:1]);
+
+  // TPS changes at any tick but one with a step, as kfl_tod requires
   always_comb begin
     if (!started) assume (!rst_ni);
     if (started) assume (rst_ni);
     assume (cfg_i.tps >= TpsMin && cfg_i.tps <= TpsMax);
-    if (started) assume (cfg_i.tps == cfg_q.tps);
+    if (started && step_i) assume (cfg_i.tps == cfg_q.tps);
   end
 
   // time scale position
@@ -58,8 +69,11 @@ module fv_gnss_pps
   assign move = pos_t'(advance_i) + (step_i ? pos_t'(step_ticks_i) : '0);
   assign next = ticks_q + move;
 
+  // TPS stays above the count, because a TPS below it re-bases the last closed slot, as a
+  // seconds load does
   always_comb begin
     assume (advance_i <= 2'd2);
+    assume (tps > ticks_q);
     if (step_i) assume (pos_t'(step_ticks_i) >= -half && pos_t'(step_ticks_i) < half);
   end
 
@@ -145,7 +159,7 @@ module fv_gnss_pps
   logic             close_due;
   logic [TickW-1:0] open_slot;
 
-  assign reach       = ticks_q >= half ? sec_q : sec_q - 1'b1;
+  assign reach       = ticks_q >= half_made ? sec_q : sec_q - 1'b1;
   assign reach_ahead = reach - last_q;
   assign close_due   = rst_ni && !reach_ahead[TickW-1] && reach_ahead != '0;
   assign open_slot   = (close_due ? reach : last_q) + 1'b1;
@@ -261,7 +275,7 @@ module fv_gnss_pps
 
   always_comb begin
     if (started && rst_ni) begin
-      assert (ticks_q >= 0 && ticks_q < tps);
+      assert (ticks_q >= 0 && ticks_q < tps_made);
       assert ($signed(reach - last_q) <= 1);
       assert (dut.ticks_a_q == TickW'(ticks_past));
       assert (dut.sec_a_q == sec_past);
@@ -276,14 +290,15 @@ module fv_gnss_pps
       if (closed_once && !close_valid) assert (close.slot == close_last);
     end
     if (settled && rst_ni) begin
-      assert (dut.tps_q == cfg_i.tps && dut.half_q == cfg_i.tps >> 1);
-      assert (dut.quarter_q == cfg_i.tps >> 2 && dut.late_q == cfg_i.tps - (cfg_i.tps >> 2));
-      assert (dut.late_a_q == (TickW'(ticks_past) >= dut.late_q));
-      assert (dut.upper_a_q == (ticks_past >= half));
+      assert (dut.tps_q == cfg_q.tps && dut.half_q == cfg_q.tps >> 1);
+      assert (dut.quarter_q == cfg_q.tps >> 2 && dut.late_q == cfg_q.tps - (cfg_q.tps >> 2));
+      assert (dut.upper_a_q == (ticks_past >= half_made_past));
       assert (dut.steady_a_q);
       assert (dut.closed_q == last_past[0] && dut.open_q == last_past[0] + 1'b1);
       assert (pulse_in_slot == filled_past);
       if (avail_q) assert (held_q == qerr_past);
+      // a_tps_change_no_rebase
+      if (cfg_q.tps != cfg_qq.tps && sec_q == sec_past && ticks_q >= ticks_past) assert (dut.steady);
     end
   end
 
@@ -306,6 +321,9 @@ module fv_gnss_pps
       cover (pulse_valid && !pulse.qerr_use && avail_q);
       cover (evt.double_pulse);
       cover (evt.qerr_overwrite);
+      cover (model_closed_q && cfg_q.tps > cfg_qq.tps && ticks_q < half_made
+          && TickW'(ticks_past) >= cfg_qq.tps - (cfg_qq.tps >> 2));
+      cover (close_due && cfg_q.tps < cfg_qq.tps && ticks_past < half_made_past);
     end
   end
 

@@ -207,24 +207,25 @@ module kfl_gnss_pps
   // A change of seconds that no wrap explains is a seconds load. Steps stay under half a
   // second, so a forward wrap lowers the count, a backward wrap goes from the lower half to the
   // upper, and only a wrap goes from the last quarter to the first, which gives away a load of
-  // the present second in a wrap tick.
+  // the present second in a wrap tick. The previous count is judged against the present quarter
+  // bound, the one of the TPS that made the present count, so that a change of TPS is never
+  // taken for a load.
   tick_t ticks_a_q;
   tick_t sec_a_q;
   tick_t sec_up_a_q;
   tick_t sec_down_a_q;
   logic  upper_a_q;
-  logic  late_a_q;
   logic  steady_a_q;
   logic  upper;
-  logic  late;
+  logic  late_before;
   logic  early;
   logic  steady;
 
   assign upper = tod_stat_i.ticks >= half_q;
-  assign late = tod_stat_i.ticks >= late_q;
+  assign late_before = ticks_a_q >= late_q;
   assign early = tod_stat_i.ticks < quarter_q;
   assign steady = tod_stat_i.ticks < tps_q
-      && ((tod_stat_i.sec == sec_a_q && !(late_a_q && early))
+      && ((tod_stat_i.sec == sec_a_q && !(late_before && early))
           || (tod_stat_i.sec == sec_up_a_q && tod_stat_i.ticks < ticks_a_q)
           || (tod_stat_i.sec == sec_down_a_q && !upper_a_q && upper));
 
@@ -235,7 +236,6 @@ module kfl_gnss_pps
       sec_up_a_q <= tick_t'(1);
       sec_down_a_q <= '1;
       upper_a_q <= 1'b0;
-      late_a_q <= 1'b0;
       steady_a_q <= 1'b1;
     end else begin
       ticks_a_q <= tod_stat_i.ticks;
@@ -243,7 +243,6 @@ module kfl_gnss_pps
       sec_up_a_q <= tod_stat_i.sec + 1'b1;
       sec_down_a_q <= tod_stat_i.sec - 1'b1;
       upper_a_q <= upper;
-      late_a_q <= late;
       steady_a_q <= steady;
     end
   end
@@ -514,6 +513,12 @@ module kfl_gnss_pps
   a_close_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_valid_o && closed_once_q && !rebased_q |-> $signed(close_o.slot - last_close_q) > 0);
+
+  // a TPS change re-bases nothing, so it never closes a slot a second time
+  a_tps_change_no_rebase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$stable(tps_q) && tod_stat_i.sec == sec_a_q && tod_stat_i.ticks < tps_q
+    && tod_stat_i.ticks >= ticks_a_q |-> steady);
 
   a_pulse_before_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
