@@ -843,9 +843,9 @@ strobes that act once are registered and shown in the tick after the access
 phase: the QERR write with its value and tag, the commit of a or d, the time
 scale commands and the seconds load. A QERR write or a write of a high word
 merges its lanes with the value the front end or servo holds, so a partial
-write keeps the other bytes. The seconds load merges its lanes with the
-seconds count of the load tick, so a wrap at the end of the access tick is
-kept.
+write keeps the other bytes. The seconds load writes only its strobed lanes,
+and the other lanes follow the update of the load tick, so a wrap at the end
+of the access tick or of the load tick is kept.
 
 The seven event counters take the front end's one-tick events. An interrupt
 event sets its ``IRQ_RAW`` bit in the tick after it, and a set wins over a

@@ -537,8 +537,8 @@ module kfl_gnss_reg
     end
   end
 
-  // The lanes of SEC_SET that were not strobed are taken from the seconds in the load tick, not
-  // the access tick, so a wrap at the end of the access tick is kept.
+  // The lanes of SEC_SET that were not strobed follow the update of the load tick in the time
+  // scale, so a wrap at the end of the access tick or of the load tick is kept.
   always_comb begin
     for (int unsigned b = 0; b < StrbW; b++) begin
       sec_mask[8*b+:8] = {8{sec_strb_q[b]}};
@@ -668,7 +668,8 @@ module kfl_gnss_reg
     tod_ctrl_o.tps = set_q[SetTps][TickW-1:0];
     tod_ctrl_o.pps_width = set_q[SetPpsWidth][TickW-1:0];
     tod_ctrl_o.sec_load = sec_load_q;
-    tod_ctrl_o.sec_value = merge(tod_stat_i.sec, sec_value_q, sec_mask);
+    tod_ctrl_o.sec_value = sec_value_q;
+    tod_ctrl_o.sec_keep = ~sec_mask[TickW-1:0];
     tod_ctrl_o.step = step_q;
     tod_ctrl_o.step_ticks = set_q[SetStepTicks][TickW-1:0];
     tod_ctrl_o.step_fine = set_q[SetStepFine][FineW-1:0];
