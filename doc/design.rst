@@ -146,11 +146,11 @@ Commit and apply
 ~~~~~~~~~~~~~~~~
 
 Operating parameters are written to staging registers. Writing ``CMD.COMMIT``
-sets ``STATUS.PENDING`` and requests CHECK on the ALU. While a commit is
-pending, a write to a staging register or to ``CMD.COMMIT`` is refused with
-PSLVERR and has no effect. CHECK evaluates the commit rules of the interface
-specification on the staging values together with the constant range checks of
-``kfl_reg``.
+sets ``STATUS.PENDING``, checks the bounds on single fields, and requests CHECK
+on the ALU when they hold. While a commit is pending, a write to a staging
+register or to ``CMD.COMMIT`` is refused with PSLVERR and has no effect. CHECK
+evaluates the other commit rules of the interface specification on the staging
+values.
 
 * If a rule fails, PENDING clears, ``CFG_ERR`` is raised and the shadows keep
   their values.

@@ -26,9 +26,10 @@ local second came before the GNSS second. The time scale is then ahead and
 its rate must fall.
 
 The servo's output is a fractional frequency word y, 48 bits signed with its
-LSB at 2^-52, in the format of Khojak-FLL's y. It saturates at ±``Y_MAX``,
-which may be set up to the full range of the word because compressed-time
-tests scale frequency offsets. The block steers in one of two ways, chosen by
+LSB at 2^-52, in the format of Khojak-FLL's y. The routines that compute it
+saturate it at ±``Y_MAX`` (``Y_BIAS``, taken in OFF and at the change to
+ACQUIRE, is not clamped), and ``Y_MAX`` may be set up to the full range of the
+word because compressed-time tests scale frequency offsets. The block steers in one of two ways, chosen by
 ``CTRL.STEER`` while the servo is off (mode OFF and EN at 0):
 
 * DIGITAL: the oscillator behind ``clk_i`` runs free, and the time scale
