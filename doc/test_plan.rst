@@ -1402,7 +1402,10 @@ and access types, applies the byte strobes and the refusal rules to the
 merged word, runs the time scale position from the increments loaded at the
 ports, and applies the stamp rule, the slot rule, the check order, the QERR
 pairing, the counters, LOS and the interrupts with the latencies of the
-interface specification. It also runs the servo tick by tick from the
+interface specification. A write of TPS or PPS_WIDTH counts in the time
+scale from the update at the end of the tick after its access phase, and the
+front end judges each position against the TPS of the update that gave it.
+It also runs the servo tick by tick from the
 specification's order rules (the two-deep pulse queue, the close queue, the
 changes between routines and their limit, the LOAD rule, the routine
 latencies and the arithmetic of every routine, window closes included), and
@@ -1577,6 +1580,12 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_clamp_status``
      - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
        locked TRACK: CLAMP, TE_C and y with i held
+   * - 1PPS fine code after TPS is written below the tick count
+     - 1PPS output, Collisions and ordering
+     - ``gnss_ctl_pps_fine_wrap``
+     - servo OFF at TPS 8,192, TPS written 300 to 500 ticks below a count
+       near 5,000, twelve times with wrapped counts of both parities:
+       ``pps_fine_o`` 0 at each 1PPS rise
 
 Holdover, learning and 1PPS edges
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

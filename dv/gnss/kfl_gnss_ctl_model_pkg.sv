@@ -372,6 +372,10 @@ package kfl_gnss_ctl_model_pkg;
     bit pps_rise;
     int pps_fine;
 
+    // TPS and PPS_WIDTH as written, counted from the update at the end of the tick after the access phase
+    longint tps_written;
+    longint width_written;
+
     function new();
       reset_state();
     endfunction
@@ -379,6 +383,8 @@ package kfl_gnss_ctl_model_pkg;
     function void reset_state();
       tps = longint'(TpsReset);
       width = longint'(PpsWidthReset);
+      tps_written = tps;
+      width_written = width;
       ticks = 0;
       frac = 0;
       sec = 0;
@@ -439,6 +445,8 @@ package kfl_gnss_ctl_model_pkg;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
       end
       step_pending = 0;
+      tps = tps_written;
+      width = width_written;
       if (step_armed) begin
         if (step_delay == 0) begin
           step_pending = 1;
@@ -605,6 +613,7 @@ package kfl_gnss_ctl_model_pkg;
     bit qualified_level;
     longint stamp;
     longint last_closed;
+    longint front_tps;
     bit slot_seen;
     bit slot_filled;
     bit prev_filled;
@@ -720,6 +729,7 @@ package kfl_gnss_ctl_model_pkg;
       qualified_level = 0;
       stamp = 0;
       last_closed = 64'hFFFF_FFFF;
+      front_tps = longint'(TpsReset);
       slot_seen = 0;
       slot_filled = 0;
       prev_filled = 0;
@@ -943,15 +953,17 @@ package kfl_gnss_ctl_model_pkg;
       bit [3:0] tag;
       bit closing;
       longint close_slot;
+      longint half;
 
-      // slot close
-      if (tod.sec_loaded) last_closed = tod.ticks < tps() / 2 ? tod.sec - 1 : tod.sec;
+      // slot close, with the TPS of the update that gave this position
+      half = front_tps / 2;
+      if (tod.sec_loaded || tod.ticks >= front_tps) last_closed = tod.ticks < half ? tod.sec - 1 : tod.sec;
       last_closed &= 64'hFFFF_FFFF;
       closing = 0;
-      if (tod.ticks >= tps() / 2 && $signed(32'(tod.sec - last_closed)) > 0) begin
+      if (tod.ticks >= half && $signed(32'(tod.sec - last_closed)) > 0) begin
         closing = 1;
         close_slot = tod.sec;
-      end else if (tod.ticks < tps() / 2 && $signed(32'(tod.sec - 1 - last_closed)) > 0) begin
+      end else if (tod.ticks < half && $signed(32'(tod.sec - 1 - last_closed)) > 0) begin
         // a step from below TPS/2 across the end of the second passes a whole slot
         closing = 1;
         close_slot = tod.sec - 1;
@@ -1056,6 +1068,7 @@ package kfl_gnss_ctl_model_pkg;
         void'(qerr_queue_tick.pop_front());
         void'(qerr_queue_word.pop_front());
       end
+      front_tps = tps();
     endfunction
 
     function void qerr_write(bit [31:0] word);
@@ -1643,8 +1656,8 @@ package kfl_gnss_ctl_model_pkg;
         AccRw: begin
           merged = merge_lanes(rw[addr], data, strb) & map[index[addr]].mask;
           rw[addr] = merged;
-          if (addr == RegTps) tod.tps = longint'(merged);
-          if (addr == RegPpsWidth) tod.width = longint'(merged);
+          if (addr == RegTps) tod.tps_written = longint'(merged);
+          if (addr == RegPpsWidth) tod.width_written = longint'(merged);
         end
         AccLearn: begin
           case (addr)

@@ -2989,6 +2989,52 @@ module tb_gnss_ctl;
     check_no_loss("EN cleared with a queued routine");
   endtask
 
+  // tick in which the position first shows a count, with the increment at 0
+  function automatic longint count_tick(longint count);
+    longint ahead;
+    ahead = count - model.tod.ticks;
+    if (ahead <= 0) ahead += model.tps();
+    return model.now + ahead;
+  endfunction
+
+  // TPS written a few hundred ticks below the count, so the wrap leaves that many ticks past the second
+  task automatic test_pps_fine_wrap();
+    longint count;
+    longint below;
+    longint access;
+    bit [31:0] tps_new;
+    bit seen;
+    watchdog_ticks = 150_000;
+    setup_basic(8192, 3, 15);
+    for (longint k = 0; k < 12; k++) begin
+      at_tick(count_tick(1000));
+      wr(RegTps, 32'd8192);
+
+      count = 4900 + longint'($urandom_range(0, 200));
+      below = 300 + 2 * longint'($urandom_range(0, 99)) + k % 2;
+      tps_new = 32'(count - below);
+      access = count_tick(count);
+      wr_at(access, RegTps, tps_new);
+
+      // the new TPS counts from the update at the end of the next tick, which wraps to below + 2 ticks
+      seen = 0;
+      for (longint t = access + 1; t <= access + 3 && !seen; t++) begin
+        at_tick(t);
+        if (pps === 1'b1) begin
+          seen = 1;
+          if (pps_fine !== 4'd0)
+            fail($sformatf("TPS %0d written at count %0d: pps_fine_o %0d at the 1PPS rise, %0d ticks past the second, expected 0",
+                           tps_new, count, pps_fine, below + 2));
+        end
+      end
+      if (!seen) fail($sformatf("TPS %0d written at count %0d: no 1PPS within 3 ticks of the write",
+                                tps_new, count));
+      wait_ticks(100);
+    end
+    rd_only(RegTodTicks);
+    rd_only(RegTodSec);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -3038,6 +3084,7 @@ module tb_gnss_ctl;
       "clamp_status": test_clamp_status();
       "order_random": test_order_random(1'b0);
       "order_random_track": test_order_random(1'b1);
+      "pps_fine_wrap": test_pps_fine_wrap();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
