@@ -1580,6 +1580,13 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_clamp_status``
      - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
        locked TRACK: CLAMP, TE_C and y with i held
+   * - PPS_WIDTH above TPS, then 0 during a pulse
+     - 1PPS output
+     - ``gnss_ctl_pps_width_zero``
+     - at TPS 4,096 a width of 6,000 keeps ``pps_o`` high across wraps, a
+       width of 0 written during the pulse ends it in the tick after the
+       next wrap and gives no pulse at later wraps, and no assertion of the
+       time scale fires
    * - 1PPS fine code after TPS is written below the tick count
      - 1PPS output, Collisions and ordering
      - ``gnss_ctl_pps_fine_wrap``

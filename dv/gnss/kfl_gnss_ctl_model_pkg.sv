@@ -414,6 +414,7 @@ package kfl_gnss_ctl_model_pkg;
     function void update();
       longint sum;
       bit wrapped;
+      bit was_high;
       sum = frac + inc_prev;
       wrapped = 0;
       sec_loaded = 0;
@@ -437,12 +438,15 @@ package kfl_gnss_ctl_model_pkg;
         sec = sec_value;
         sec_armed = 0;
       end
+      // a wrap during a pulse restarts it without an edge, and a width of 0 ends it
+      was_high = pps_left > 0;
       if (pps_left > 0) pps_left--;
-      pps_rise = wrapped && !step_pending;
-      if (pps_rise) begin
+      pps_rise = 0;
+      if (wrapped && !step_pending) begin
         wraps++;
         pps_left = width;
         pps_fine = ticks >= 1 ? 0 : 15 - int'(frac >>> 48);
+        pps_rise = !was_high && width > 0;
       end
       step_pending = 0;
       tps = tps_written;

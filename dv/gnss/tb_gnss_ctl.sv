@@ -3035,6 +3035,45 @@ module tb_gnss_ctl;
     rd_only(RegTodSec);
   endtask
 
+  // PPS_WIDTH above TPS keeps pps_o high, and a width of 0 ends the pulse at the next wrap
+  task automatic test_pps_width_zero();
+    longint wrap;
+    watchdog_ticks = 60_000;
+    setup_basic(4096, 3, 15);
+    wr(RegPpsWidth, 32'd6000);
+
+    // the first wrap raises the pulse, the second restarts it
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 6,000 at TPS 4,096: pps_o low after the first wrap, expected high");
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 6,000 at TPS 4,096: pps_o low after the second wrap, expected high");
+
+    at_tick(count_tick(2000));
+    wr(RegPpsWidth, 32'd0);
+    wrap = count_tick(4095);
+    at_tick(wrap);
+    if (pps !== 1'b1) fail("PPS_WIDTH written 0 during the pulse: pps_o low before the wrap, expected high");
+    for (longint t = wrap + 1; t <= wrap + 4; t++) begin
+      at_tick(t);
+      if (pps !== 1'b0)
+        fail($sformatf("PPS_WIDTH written 0 during the pulse: pps_o high %0d ticks after the wrap, expected low",
+                       t - wrap));
+    end
+
+    // no pulse at a wrap with a width of 0, then a normal one
+    wrap = count_tick(4095);
+    at_tick(wrap + 2);
+    if (pps !== 1'b0) fail("PPS_WIDTH 0: pps_o high after a wrap, expected low");
+    wr(RegPpsWidth, 32'd64);
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 64 after 0: pps_o low after the wrap, expected high");
+    at_tick(wrap + 70);
+    if (pps !== 1'b0) fail("PPS_WIDTH 64 after 0: pps_o high 70 ticks after the wrap, expected low");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -3085,6 +3124,7 @@ module tb_gnss_ctl;
       "order_random": test_order_random(1'b0);
       "order_random_track": test_order_random(1'b1);
       "pps_fine_wrap": test_pps_fine_wrap();
+      "pps_width_zero": test_pps_width_zero();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
