@@ -1580,6 +1580,16 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_clamp_status``
      - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
        locked TRACK: CLAMP, TE_C and y with i held
+   * - writes with no byte strobe to the learned values, QERR and SEC_SET
+     - Register map, Learned values, APB4
+     - ``gnss_ctl_nostrobe_learned``, ``gnss_ctl_nostrobe_qerr``,
+       ``gnss_ctl_nostrobe_sec``
+     - an unstrobed A_LO or D_LO leaves the stage and an unstrobed A_HI or
+       D_HI commits nothing; an unstrobed QERR leaves the report, its FRESH
+       bit and OVERWRITE_CNT, so a fresh report is still used and a used one
+       is not used again 16 slots later; an unstrobed SEC_SET from two ticks
+       before to one tick after a wrapping update leaves TOD_SEC at the
+       wrapped second
    * - PPS_WIDTH above TPS, then 0 during a pulse
      - 1PPS output
      - ``gnss_ctl_pps_width_zero``

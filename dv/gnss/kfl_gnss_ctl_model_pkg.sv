@@ -1664,7 +1664,8 @@ package kfl_gnss_ctl_model_pkg;
           if (addr == RegPpsWidth) tod.width_written = longint'(merged);
         end
         AccLearn: begin
-          case (addr)
+          // a write without strobes neither stages nor commits
+          if (strb != 0) case (addr)
             RegALo: a_stage = merge_lanes(32'(shown.a), data, strb);
             RegDLo: d_stage = merge_lanes(32'(shown.d), data, strb);
             // the register file shows the commit in a + 1 and the servo holds it from a + 2
@@ -1696,29 +1697,32 @@ package kfl_gnss_ctl_model_pkg;
         end
         AccCount: counters[(addr - RegGlitchCnt) / 4] = 0;
         AccWo: begin
-          if (addr == RegQerr) begin
-            merged = merge_lanes(qerr_word(), data, strb);
-            if (lat.qerr_write == 0) qerr_write(merged);
-            else begin
-              qerr_queue_tick.push_back(now + lat.qerr_write);
-              qerr_queue_word.push_back(longint'(merged));
+          // a write without strobes has no effect
+          if (strb != 0) begin
+            if (addr == RegQerr) begin
+              merged = merge_lanes(qerr_word(), data, strb);
+              if (lat.qerr_write == 0) qerr_write(merged);
+              else begin
+                qerr_queue_tick.push_back(now + lat.qerr_write);
+                qerr_queue_word.push_back(longint'(merged));
+              end
+            end else if (addr == RegCmd && strb[0]) begin
+              // the time scale takes slew commands in the tick after the access phase
+              if (data[CmdSlewStop]) begin
+                slew_cmd_due = now + 1;
+                slew_cmd_start = 0;
+              end else if (data[CmdSlewStart]) begin
+                slew_cmd_due = now + 1;
+                slew_cmd_start = 1;
+                slew_cmd_length = longint'(rw[RegSlewTicks]);
+              end
+              if (data[CmdTodStep]) begin
+                tod.arm_step(sext(longint'(rw[RegStepTicks]), 32) * 16 + longint'(rw[RegStepFine][3:0]),
+                             lat.step);
+              end
+            end else if (addr == RegSecSet) begin
+              tod.arm_sec(longint'(merge_lanes(32'(tod.sec), data, strb)), lat.sec_load);
             end
-          end else if (addr == RegCmd && strb[0]) begin
-            // the time scale takes slew commands in the tick after the access phase
-            if (data[CmdSlewStop]) begin
-              slew_cmd_due = now + 1;
-              slew_cmd_start = 0;
-            end else if (data[CmdSlewStart]) begin
-              slew_cmd_due = now + 1;
-              slew_cmd_start = 1;
-              slew_cmd_length = longint'(rw[RegSlewTicks]);
-            end
-            if (data[CmdTodStep]) begin
-              tod.arm_step(sext(longint'(rw[RegStepTicks]), 32) * 16 + longint'(rw[RegStepFine][3:0]),
-                           lat.step);
-            end
-          end else if (addr == RegSecSet) begin
-            tod.arm_sec(longint'(merge_lanes(32'(tod.sec), data, strb)), lat.sec_load);
           end
         end
         default: ;

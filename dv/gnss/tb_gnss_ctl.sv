@@ -262,9 +262,9 @@ module tb_gnss_ctl;
   endtask
 
   // an access whose access phase falls in a given tick
-  task automatic wr_at(longint access_tick, bit [11:0] addr, bit [31:0] data);
+  task automatic wr_at(longint access_tick, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     at_tick(access_tick - 2);
-    wr(addr, data);
+    wr(addr, data, strb);
   endtask
 
   // a read in a given access tick, which the test judges itself
@@ -3074,6 +3074,111 @@ module tb_gnss_ctl;
     if (pps !== 1'b0) fail("PPS_WIDTH 64 after 0: pps_o high 70 ticks after the wrap, expected low");
   endtask
 
+  // a learned value read back as A_LO or D_LO and then the high word
+  task automatic expect_learned(bit [11:0] low_addr, longint value, string what);
+    expect_word(low_addr, 32'(value), $sformatf("%s: low word", what));
+    expect_word(low_addr + 12'h4, 32'(sext(value >>> 32, 16)), $sformatf("%s: high word", what));
+  endtask
+
+  // writes of the learned values with no byte strobe, for a and then for d
+  task automatic test_nostrobe_learned();
+    bit [11:0] low_addr;
+    string name;
+    watchdog_ticks = 30_000;
+    setup_basic(8192, 3, 15);
+    for (int v = 0; v < 2; v++) begin
+      low_addr = v == 0 ? RegALo : RegDLo;
+      name = v == 0 ? "A" : "D";
+
+      wr(low_addr, 32'hAABB_CCDD);
+      wr(low_addr, 32'h1122_3344, 4'h0);
+      wr(low_addr + 12'h4, 32'h0000_5566);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h5566_AABB_CCDD,
+                     $sformatf("%s_LO 0xAABBCCDD, %s_LO 0x11223344 with no strobe, %s_HI 0x5566", name, name, name));
+
+      wr(low_addr, 32'h0A0B_0C0D);
+      wr(low_addr + 12'h4, 32'h0000_7777, 4'h0);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h5566_AABB_CCDD,
+                     $sformatf("%s_LO 0x0A0B0C0D staged, %s_HI 0x7777 with no strobe", name, name));
+
+      // the stage is still the last strobed low word
+      wr(low_addr + 12'h4, 32'h0000_0123);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h0123_0A0B_0C0D, $sformatf("%s_HI 0x0123 after the unstrobed write", name));
+    end
+  endtask
+
+  // QERR written with no byte strobe, alone and over a fresh report
+  task automatic test_nostrobe_qerr();
+    bit [31:0] report;
+    longint slot;
+    longint detect;
+    watchdog_ticks = 150_000;
+    setup_basic(4096, 3, 15);
+
+    wr(RegQerr, 32'h0A01_2345, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, 32'h0, "QERR 0x0A012345 with no strobe after reset: QERR");
+    expect_counter(CntOverwrite, 0, "QERR with no strobe after reset: OVERWRITE_CNT");
+
+    // a fresh report stays the one the pulse uses
+    wait_close();
+    wait_ticks(4);
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    report = qerr_word(1234, slot);
+    wr(RegQerr, report);
+    wr(RegQerr, 32'h0F03_FFFF, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, report | (32'd1 << QerrFreshBit),
+                $sformatf("QERR 0x%08h, then 0x0F03FFFF with no strobe: QERR", report));
+    expect_counter(CntOverwrite, 0, "QERR over a fresh report with no strobe: OVERWRITE_CNT");
+    detect = detect_tick_for(256 * 40);
+    pulse_detected_at(detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+    read_pulse_regs();
+    expect_counter(CntSawMiss, 0, "pulse after a fresh report and an unstrobed QERR write: SAW_MISS_CNT");
+    expect_word(RegQerr, report, "QERR after the pulse used the report");
+
+    // a used report is not made fresh again, so the pulse 16 slots on has no report
+    wr(RegQerr, 32'h0, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, report, $sformatf("used report 0x%08h, then QERR with no strobe: QERR", report));
+    while (model.last_closed != ((slot + 15) & 64'hFFFF_FFFF)) wait_close();
+    wait_ticks(4);
+    detect = detect_tick_for(256 * 40);
+    pulse_detected_at(detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+    read_pulse_regs();
+    expect_counter(CntSawMiss, 1,
+                   $sformatf("pulse of slot %0d after an unstrobed QERR write over the used report of slot %0d: SAW_MISS_CNT",
+                             slot + 16, slot));
+    read_counters();
+  endtask
+
+  // SEC_SET with no byte strobe around a wrapping update
+  task automatic test_nostrobe_sec();
+    longint wrap;
+    longint seconds;
+    bit [31:0] data;
+    watchdog_ticks = 60_000;
+    setup_basic(4096, 3, 15);
+    for (longint offset = -2; offset <= 1; offset++) begin
+      wrap = count_tick(4095);
+      if (wrap + offset - 2 <= now_tick()) wrap += model.tps();
+      seconds = model.tod.sec + (wrap - now_tick() > model.tps() ? 2 : 1);
+      wr_at(wrap + offset, RegSecSet, 32'h0000_1234, 4'h0);
+      at_tick(wrap + 6);
+      rd(RegTodTicks, data);
+      expect_word(RegTodSec, 32'(seconds),
+                  $sformatf("SEC_SET with no strobe, access %0d ticks from the tick whose update wraps: TOD_SEC", offset));
+      wait_ticks(200);
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -3125,6 +3230,9 @@ module tb_gnss_ctl;
       "order_random_track": test_order_random(1'b1);
       "pps_fine_wrap": test_pps_fine_wrap();
       "pps_width_zero": test_pps_width_zero();
+      "nostrobe_learned": test_nostrobe_learned();
+      "nostrobe_qerr": test_nostrobe_qerr();
+      "nostrobe_sec": test_nostrobe_sec();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
