@@ -1580,6 +1580,14 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_clamp_status``
      - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
        locked TRACK: CLAMP, TE_C and y with i held
+   * - TPS changed in OFF in the last quarter of the second
+     - Slots, Collisions and ordering
+     - ``gnss_ctl_tps_raise``
+     - TPS raised from 4,096 to 16,384 at a count from 3,100 to 4,000 after
+       the slot closed, with LOS_SLOTS 1 and 2, and lowered back at such a
+       count before the slot closed: one close per slot, seen in the
+       ``freq_load_o`` strobes of the close routines, EMPTY_CNT, STATUS.LOS
+       and the LOS interrupt
    * - writes with no byte strobe to the learned values, QERR and SEC_SET
      - Register map, Learned values, APB4
      - ``gnss_ctl_nostrobe_learned``, ``gnss_ctl_nostrobe_qerr``,

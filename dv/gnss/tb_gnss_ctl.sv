@@ -3179,6 +3179,82 @@ module tb_gnss_ctl;
     end
   endtask
 
+  // loads, EMPTY_CNT and LOS of one TPS write in OFF, judged some ticks after the last close due
+  task automatic expect_closes(longint loads_since, longint loads, longint empty, bit los, string what);
+    bit [31:0] data;
+    if (load_count - loads_since != loads)
+      fail($sformatf("%s: %0d loads, expected %0d", what, load_count - loads_since, loads));
+    expect_counter(CntEmpty, empty, $sformatf("%s: EMPTY_CNT", what));
+    rd(RegStatus, data);
+    if (data[StatLos] !== los) fail($sformatf("%s: STATUS.LOS %b, expected %b", what, data[StatLos], los));
+    expect_irq(IrqLos, los, $sformatf("%s: LOS interrupt", what));
+  endtask
+
+  task automatic pulse_soon(longint te);
+    longint detect;
+    pulse_te(te, 16, detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+  endtask
+
+  // TPS raised in OFF in the last quarter of the second, and lowered at the same count
+  task automatic test_tps_raise();
+    longint count;
+    longint loads;
+    string what;
+    watchdog_ticks = 200_000;
+    setup_basic(4096, 3, 1);
+    wr(RegIrqEn, 32'h0);
+
+    // slot 1 filled and closed, then TPS 16,384 while slot 2 is open
+    pulse_in_next_slot(256 * 100);
+    wait_close();
+    wait_routines(200);
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 4,096 raised to 16,384 at count %0d after slot 1 closed", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd16384);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 0, 0, 1'b0, $sformatf("%s, by count 8,232", what));
+    pulse_soon(256 * 100);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 2, 0, 1'b0, $sformatf("%s, after the filled close of slot 2", what));
+
+    // slot 3 filled, then TPS 4,096 at the same count closes it at once
+    pulse_soon(256 * 100);
+    at_tick(count_tick(2000));
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 16,384 lowered to 4,096 at count %0d before slot 3 closed", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd4096);
+    wait_ticks(40);
+    expect_closes(loads, 1, 0, 1'b0, $sformatf("%s, 40 ticks on", what));
+    at_tick(count_tick(2048) + 40);
+    expect_closes(loads, 2, 1, 1'b1, $sformatf("%s, after the empty close of slot 4", what));
+
+    // the run of empty slots counts one close of slot 5 with LOS_SLOTS at 2
+    wr(RegPulseCfg, (32'd2 << LosSlotsLsb) | 32'd3);
+    pulse_soon(256 * 100);
+    wait_close();
+    wait_routines(200);
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 4,096 raised to 16,384 at count %0d after slot 5 closed, LOS_SLOTS 2", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd16384);
+
+    // past count 8,192 of second 5, then past the close of slot 6, which no pulse fills
+    at_tick(count_tick(8192) + 40);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 1, 1, 1'b0, $sformatf("%s, after the empty close of slot 6", what));
+    read_counters();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -3233,6 +3309,7 @@ module tb_gnss_ctl;
       "nostrobe_learned": test_nostrobe_learned();
       "nostrobe_qerr": test_nostrobe_qerr();
       "nostrobe_sec": test_nostrobe_sec();
+      "tps_raise": test_tps_raise();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
