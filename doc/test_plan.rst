@@ -1422,7 +1422,10 @@ and access types, applies the byte strobes and the refusal rules to the
 merged word, runs the time scale position from the increments loaded at the
 ports, and applies the stamp rule, the slot rule, the check order, the QERR
 pairing, the counters, LOS and the interrupts with the latencies of the
-interface specification. It also runs the servo tick by tick from the
+interface specification. A write of TPS or PPS_WIDTH counts in the time
+scale from the update at the end of the tick after its access phase, and the
+front end judges each position against the TPS of the update that gave it.
+It also runs the servo tick by tick from the
 specification's order rules (the two-deep pulse queue, the close queue, the
 changes between routines and their limit, the LOAD rule, the routine
 latencies and the arithmetic of every routine, window closes included), and
@@ -1597,6 +1600,37 @@ Tests are in ``dv/tests/gnss_ctl.list``.
      - ``gnss_ctl_clamp_status``
      - DELAY at ±2^23 drives te_c past each end of the clamp in OFF and in
        locked TRACK: CLAMP, TE_C and y with i held
+   * - TPS changed in OFF in the last quarter of the second
+     - Slots, Collisions and ordering
+     - ``gnss_ctl_tps_raise``
+     - TPS raised from 4,096 to 16,384 at a count from 3,100 to 4,000 after
+       the slot closed, with LOS_SLOTS 1 and 2, and lowered back at such a
+       count before the slot closed: one close per slot, seen in the
+       ``freq_load_o`` strobes of the close routines, EMPTY_CNT, STATUS.LOS
+       and the LOS interrupt
+   * - writes with no byte strobe to the learned values, QERR and SEC_SET
+     - Register map, Learned values, APB4
+     - ``gnss_ctl_nostrobe_learned``, ``gnss_ctl_nostrobe_qerr``,
+       ``gnss_ctl_nostrobe_sec``
+     - an unstrobed A_LO or D_LO leaves the stage and an unstrobed A_HI or
+       D_HI commits nothing; an unstrobed QERR leaves the report, its FRESH
+       bit and OVERWRITE_CNT, so a fresh report is still used and a used one
+       is not used again 16 slots later; an unstrobed SEC_SET from two ticks
+       before to one tick after a wrapping update leaves TOD_SEC at the
+       wrapped second
+   * - PPS_WIDTH above TPS, then 0 during a pulse
+     - 1PPS output
+     - ``gnss_ctl_pps_width_zero``
+     - at TPS 4,096 a width of 6,000 keeps ``pps_o`` high across wraps, a
+       width of 0 written during the pulse ends it in the tick after the
+       next wrap and gives no pulse at later wraps, and no assertion of the
+       time scale fires
+   * - 1PPS fine code after TPS is written below the tick count
+     - 1PPS output, Collisions and ordering
+     - ``gnss_ctl_pps_fine_wrap``
+     - servo OFF at TPS 8,192, TPS written 300 to 500 ticks below a count
+       near 5,000, twelve times with wrapped counts of both parities:
+       ``pps_fine_o`` 0 at each 1PPS rise
 
 Holdover, learning and 1PPS edges
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -262,9 +262,9 @@ module tb_gnss_ctl;
   endtask
 
   // an access whose access phase falls in a given tick
-  task automatic wr_at(longint access_tick, bit [11:0] addr, bit [31:0] data);
+  task automatic wr_at(longint access_tick, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     at_tick(access_tick - 2);
-    wr(addr, data);
+    wr(addr, data, strb);
   endtask
 
   // a read in a given access tick, which the test judges itself
@@ -2989,6 +2989,272 @@ module tb_gnss_ctl;
     check_no_loss("EN cleared with a queued routine");
   endtask
 
+  // tick in which the position first shows a count, with the increment at 0
+  function automatic longint count_tick(longint count);
+    longint ahead;
+    ahead = count - model.tod.ticks;
+    if (ahead <= 0) ahead += model.tps();
+    return model.now + ahead;
+  endfunction
+
+  // TPS written a few hundred ticks below the count, so the wrap leaves that many ticks past the second
+  task automatic test_pps_fine_wrap();
+    longint count;
+    longint below;
+    longint access;
+    bit [31:0] tps_new;
+    bit seen;
+    watchdog_ticks = 150_000;
+    setup_basic(8192, 3, 15);
+    for (longint k = 0; k < 12; k++) begin
+      at_tick(count_tick(1000));
+      wr(RegTps, 32'd8192);
+
+      count = 4900 + longint'($urandom_range(0, 200));
+      below = 300 + 2 * longint'($urandom_range(0, 99)) + k % 2;
+      tps_new = 32'(count - below);
+      access = count_tick(count);
+      wr_at(access, RegTps, tps_new);
+
+      // the new TPS counts from the update at the end of the next tick, which wraps to below + 2 ticks
+      seen = 0;
+      for (longint t = access + 1; t <= access + 3 && !seen; t++) begin
+        at_tick(t);
+        if (pps === 1'b1) begin
+          seen = 1;
+          if (pps_fine !== 4'd0)
+            fail($sformatf("TPS %0d written at count %0d: pps_fine_o %0d at the 1PPS rise, %0d ticks past the second, expected 0",
+                           tps_new, count, pps_fine, below + 2));
+        end
+      end
+      if (!seen) fail($sformatf("TPS %0d written at count %0d: no 1PPS within 3 ticks of the write",
+                                tps_new, count));
+      wait_ticks(100);
+    end
+    rd_only(RegTodTicks);
+    rd_only(RegTodSec);
+  endtask
+
+  // PPS_WIDTH above TPS keeps pps_o high, and a width of 0 ends the pulse at the next wrap
+  task automatic test_pps_width_zero();
+    longint wrap;
+    watchdog_ticks = 60_000;
+    setup_basic(4096, 3, 15);
+    wr(RegPpsWidth, 32'd6000);
+
+    // the first wrap raises the pulse, the second restarts it
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 6,000 at TPS 4,096: pps_o low after the first wrap, expected high");
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 6,000 at TPS 4,096: pps_o low after the second wrap, expected high");
+
+    at_tick(count_tick(2000));
+    wr(RegPpsWidth, 32'd0);
+    wrap = count_tick(4095);
+    at_tick(wrap);
+    if (pps !== 1'b1) fail("PPS_WIDTH written 0 during the pulse: pps_o low before the wrap, expected high");
+    for (longint t = wrap + 1; t <= wrap + 4; t++) begin
+      at_tick(t);
+      if (pps !== 1'b0)
+        fail($sformatf("PPS_WIDTH written 0 during the pulse: pps_o high %0d ticks after the wrap, expected low",
+                       t - wrap));
+    end
+
+    // no pulse at a wrap with a width of 0, then a normal one
+    wrap = count_tick(4095);
+    at_tick(wrap + 2);
+    if (pps !== 1'b0) fail("PPS_WIDTH 0: pps_o high after a wrap, expected low");
+    wr(RegPpsWidth, 32'd64);
+    wrap = count_tick(4095);
+    at_tick(wrap + 1);
+    if (pps !== 1'b1) fail("PPS_WIDTH 64 after 0: pps_o low after the wrap, expected high");
+    at_tick(wrap + 70);
+    if (pps !== 1'b0) fail("PPS_WIDTH 64 after 0: pps_o high 70 ticks after the wrap, expected low");
+  endtask
+
+  // a learned value read back as A_LO or D_LO and then the high word
+  task automatic expect_learned(bit [11:0] low_addr, longint value, string what);
+    expect_word(low_addr, 32'(value), $sformatf("%s: low word", what));
+    expect_word(low_addr + 12'h4, 32'(sext(value >>> 32, 16)), $sformatf("%s: high word", what));
+  endtask
+
+  // writes of the learned values with no byte strobe, for a and then for d
+  task automatic test_nostrobe_learned();
+    bit [11:0] low_addr;
+    string name;
+    watchdog_ticks = 30_000;
+    setup_basic(8192, 3, 15);
+    for (int v = 0; v < 2; v++) begin
+      low_addr = v == 0 ? RegALo : RegDLo;
+      name = v == 0 ? "A" : "D";
+
+      wr(low_addr, 32'hAABB_CCDD);
+      wr(low_addr, 32'h1122_3344, 4'h0);
+      wr(low_addr + 12'h4, 32'h0000_5566);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h5566_AABB_CCDD,
+                     $sformatf("%s_LO 0xAABBCCDD, %s_LO 0x11223344 with no strobe, %s_HI 0x5566", name, name, name));
+
+      wr(low_addr, 32'h0A0B_0C0D);
+      wr(low_addr + 12'h4, 32'h0000_7777, 4'h0);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h5566_AABB_CCDD,
+                     $sformatf("%s_LO 0x0A0B0C0D staged, %s_HI 0x7777 with no strobe", name, name));
+
+      // the stage is still the last strobed low word
+      wr(low_addr + 12'h4, 32'h0000_0123);
+      wait_ticks(10);
+      expect_learned(low_addr, 64'h0123_0A0B_0C0D, $sformatf("%s_HI 0x0123 after the unstrobed write", name));
+    end
+  endtask
+
+  // QERR written with no byte strobe, alone and over a fresh report
+  task automatic test_nostrobe_qerr();
+    bit [31:0] report;
+    longint slot;
+    longint detect;
+    watchdog_ticks = 150_000;
+    setup_basic(4096, 3, 15);
+
+    wr(RegQerr, 32'h0A01_2345, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, 32'h0, "QERR 0x0A012345 with no strobe after reset: QERR");
+    expect_counter(CntOverwrite, 0, "QERR with no strobe after reset: OVERWRITE_CNT");
+
+    // a fresh report stays the one the pulse uses
+    wait_close();
+    wait_ticks(4);
+    slot = (model.last_closed + 1) & 64'hFFFF_FFFF;
+    report = qerr_word(1234, slot);
+    wr(RegQerr, report);
+    wr(RegQerr, 32'h0F03_FFFF, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, report | (32'd1 << QerrFreshBit),
+                $sformatf("QERR 0x%08h, then 0x0F03FFFF with no strobe: QERR", report));
+    expect_counter(CntOverwrite, 0, "QERR over a fresh report with no strobe: OVERWRITE_CNT");
+    detect = detect_tick_for(256 * 40);
+    pulse_detected_at(detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+    read_pulse_regs();
+    expect_counter(CntSawMiss, 0, "pulse after a fresh report and an unstrobed QERR write: SAW_MISS_CNT");
+    expect_word(RegQerr, report, "QERR after the pulse used the report");
+
+    // a used report is not made fresh again, so the pulse 16 slots on has no report
+    wr(RegQerr, 32'h0, 4'h0);
+    wait_ticks(6);
+    expect_word(RegQerr, report, $sformatf("used report 0x%08h, then QERR with no strobe: QERR", report));
+    while (model.last_closed != ((slot + 15) & 64'hFFFF_FFFF)) wait_close();
+    wait_ticks(4);
+    detect = detect_tick_for(256 * 40);
+    pulse_detected_at(detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+    read_pulse_regs();
+    expect_counter(CntSawMiss, 1,
+                   $sformatf("pulse of slot %0d after an unstrobed QERR write over the used report of slot %0d: SAW_MISS_CNT",
+                             slot + 16, slot));
+    read_counters();
+  endtask
+
+  // SEC_SET with no byte strobe around a wrapping update
+  task automatic test_nostrobe_sec();
+    longint wrap;
+    longint seconds;
+    bit [31:0] data;
+    watchdog_ticks = 60_000;
+    setup_basic(4096, 3, 15);
+    for (longint offset = -2; offset <= 1; offset++) begin
+      wrap = count_tick(4095);
+      if (wrap + offset - 2 <= now_tick()) wrap += model.tps();
+      seconds = model.tod.sec + (wrap - now_tick() > model.tps() ? 2 : 1);
+      wr_at(wrap + offset, RegSecSet, 32'h0000_1234, 4'h0);
+      at_tick(wrap + 6);
+      rd(RegTodTicks, data);
+      expect_word(RegTodSec, 32'(seconds),
+                  $sformatf("SEC_SET with no strobe, access %0d ticks from the tick whose update wraps: TOD_SEC", offset));
+      wait_ticks(200);
+    end
+  endtask
+
+  // loads, EMPTY_CNT and LOS of one TPS write in OFF, judged some ticks after the last close due
+  task automatic expect_closes(longint loads_since, longint loads, longint empty, bit los, string what);
+    bit [31:0] data;
+    if (load_count - loads_since != loads)
+      fail($sformatf("%s: %0d loads, expected %0d", what, load_count - loads_since, loads));
+    expect_counter(CntEmpty, empty, $sformatf("%s: EMPTY_CNT", what));
+    rd(RegStatus, data);
+    if (data[StatLos] !== los) fail($sformatf("%s: STATUS.LOS %b, expected %b", what, data[StatLos], los));
+    expect_irq(IrqLos, los, $sformatf("%s: LOS interrupt", what));
+  endtask
+
+  task automatic pulse_soon(longint te);
+    longint detect;
+    pulse_te(te, 16, detect);
+    at_tick(detect + 30);
+    wait_routines(1000);
+  endtask
+
+  // TPS raised in OFF in the last quarter of the second, and lowered at the same count
+  task automatic test_tps_raise();
+    longint count;
+    longint loads;
+    string what;
+    watchdog_ticks = 200_000;
+    setup_basic(4096, 3, 1);
+    wr(RegIrqEn, 32'h0);
+
+    // slot 1 filled and closed, then TPS 16,384 while slot 2 is open
+    pulse_in_next_slot(256 * 100);
+    wait_close();
+    wait_routines(200);
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 4,096 raised to 16,384 at count %0d after slot 1 closed", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd16384);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 0, 0, 1'b0, $sformatf("%s, by count 8,232", what));
+    pulse_soon(256 * 100);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 2, 0, 1'b0, $sformatf("%s, after the filled close of slot 2", what));
+
+    // slot 3 filled, then TPS 4,096 at the same count closes it at once
+    pulse_soon(256 * 100);
+    at_tick(count_tick(2000));
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 16,384 lowered to 4,096 at count %0d before slot 3 closed", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd4096);
+    wait_ticks(40);
+    expect_closes(loads, 1, 0, 1'b0, $sformatf("%s, 40 ticks on", what));
+    at_tick(count_tick(2048) + 40);
+    expect_closes(loads, 2, 1, 1'b1, $sformatf("%s, after the empty close of slot 4", what));
+
+    // the run of empty slots counts one close of slot 5 with LOS_SLOTS at 2
+    wr(RegPulseCfg, (32'd2 << LosSlotsLsb) | 32'd3);
+    pulse_soon(256 * 100);
+    wait_close();
+    wait_routines(200);
+    clear_irq();
+    wr(RegEmptyCnt, 32'h0);
+    count = 3100 + longint'($urandom_range(0, 900));
+    what = $sformatf("TPS 4,096 raised to 16,384 at count %0d after slot 5 closed, LOS_SLOTS 2", count);
+    loads = load_count;
+    wr_at(count_tick(count), RegTps, 32'd16384);
+
+    // past count 8,192 of second 5, then past the close of slot 6, which no pulse fills
+    at_tick(count_tick(8192) + 40);
+    at_tick(count_tick(8192) + 40);
+    expect_closes(loads, 1, 1, 1'b0, $sformatf("%s, after the empty close of slot 6", what));
+    read_counters();
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -3038,6 +3304,12 @@ module tb_gnss_ctl;
       "clamp_status": test_clamp_status();
       "order_random": test_order_random(1'b0);
       "order_random_track": test_order_random(1'b1);
+      "pps_fine_wrap": test_pps_fine_wrap();
+      "pps_width_zero": test_pps_width_zero();
+      "nostrobe_learned": test_nostrobe_learned();
+      "nostrobe_qerr": test_nostrobe_qerr();
+      "nostrobe_sec": test_nostrobe_sec();
+      "tps_raise": test_tps_raise();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
