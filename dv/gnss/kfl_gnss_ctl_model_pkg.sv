@@ -366,6 +366,7 @@ package kfl_gnss_ctl_model_pkg;
     bit sec_armed;
     longint sec_delay;
     longint sec_value;
+    bit [31:0] sec_lanes;
     bit sec_loaded;
 
     longint pps_left;
@@ -404,6 +405,7 @@ package kfl_gnss_ctl_model_pkg;
       sec_armed = 0;
       sec_delay = 0;
       sec_value = 0;
+      sec_lanes = 0;
       sec_loaded = 0;
       pps_left = 0;
       pps_rise = 0;
@@ -433,7 +435,9 @@ package kfl_gnss_ctl_model_pkg;
         ticks += tps;
         sec = (sec - 1) & 64'hFFFF_FFFF;
       end
+      // the strobed lanes are loaded, the others follow this update
       if (sec_armed && sec_delay == 0) begin
+        sec_value = longint'((32'(sec_value) & sec_lanes) | (32'(sec) & ~sec_lanes));
         sec_loaded = sec_value != sec;
         sec = sec_value;
         sec_armed = 0;
@@ -491,9 +495,10 @@ package kfl_gnss_ctl_model_pkg;
       end
     endfunction
 
-    function void arm_sec(longint value, longint delay);
+    function void arm_sec(longint value, bit [3:0] strb, longint delay);
       sec_armed = 1;
       sec_value = value & 64'hFFFF_FFFF;
+      sec_lanes = lane_mask(strb);
       sec_delay = delay;
     endfunction
 
@@ -1721,7 +1726,7 @@ package kfl_gnss_ctl_model_pkg;
                              lat.step);
               end
             end else if (addr == RegSecSet) begin
-              tod.arm_sec(longint'(merge_lanes(32'(tod.sec), data, strb)), lat.sec_load);
+              tod.arm_sec(longint'(data), strb, lat.sec_load);
             end
           end
         end

@@ -3177,6 +3177,22 @@ module tb_gnss_ctl;
                   $sformatf("SEC_SET with no strobe, access %0d ticks from the tick whose update wraps: TOD_SEC", offset));
       wait_ticks(200);
     end
+
+    // lane 1 alone: the other lanes follow the update of the load tick, so a wrap in the tick
+    // before the load, in the load's own update or after it is kept in the low byte
+    for (longint offset = -2; offset <= 1; offset++) begin
+      wrap = count_tick(4095);
+      if (wrap + offset - 2 <= now_tick()) wrap += model.tps();
+      seconds = model.tod.sec + (wrap - now_tick() > model.tps() ? 2 : 1);
+      wr_at(wrap + offset, RegSecSet, 32'h0000_1200, 4'h2);
+      at_tick(wrap + 6);
+      rd(RegTodTicks, data);
+      expect_word(RegTodSec, (32'(seconds) & 32'hFFFF_00FF) | 32'h0000_1200,
+                  $sformatf("SEC_SET of lane 1 only, access %0d ticks from the tick whose update wraps: TOD_SEC",
+                            offset));
+      wr(RegSecSet, 32'h0000_0003);
+      wait_ticks(200);
+    end
   endtask
 
   // loads, EMPTY_CNT and LOS of one TPS write in OFF, judged some ticks after the last close due
