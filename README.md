@@ -275,12 +275,12 @@ as `METRIC` lines.
 | exit from holdover 60,000 ticks off at TPS 2^17, JAM_EN clear and set | slew exactly Kp·clamp per pulse, no overshoot; exactly one jam | 12 clamped pulses, mean slew -2,293.9 against Kp·clamp -2,293.8 ticks, lowest te -4,487 ticks; with JAM_EN one jam (`gnss_hold_clamp_slew`, `gnss_hold_clamp_jam`) | `make test` |
 | event to grant and to load tick of a routine, with software writing at the fastest APB rate | under 256 ticks | worst cases reached exactly and never passed: pulse 77 / 124 ticks, close 56 / 74 ticks (`gnss_srv_worst`); register-rate toggling of EN, HOLD_EN, GNSS_OK and the learned values with pulses and closes, one routine per event in event order (`gnss_srv_toggle_*`, `gnss_ctl_holdoff_*`) | `make test` |
 | pulses of neighbouring slots 2 to 8 ticks apart around the close, OFF and ACQUIRE | pulse N, close N, pulse N + 1, no event lost, loads and y as the model | every placement and spacing in order, no event lost, every load tick and word equal to the model's (`gnss_ctl_neighbours_off`, `gnss_ctl_neighbours_acquire`, `gnss_ctl_pair_behind_load`) | `make test` |
-| standard-cell area after synthesis, time scale included | under 5,000 µm² | 3,547 µm² | `make synth BLOCK=gnss` |
+| standard-cell area after synthesis, time scale included | under 5,000 µm² | 3,549 µm² | `make synth BLOCK=gnss` |
 | multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=gnss` |
-| worst setup slack after synthesis at 2.353 ns, slow corner | >= 0 | +125.0 ps | `make synth BLOCK=gnss` |
-| layout of the whole block (31,373 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=gnss` |
-| setup / hold worst slack after routing, slow corner | >= 0 | +93.6 ps / +87.9 ps | `make release BLOCK=gnss` |
-| setup / hold worst slack after routing, fast corner | >= 0 | +431.8 ps / +14.6 ps | `make release BLOCK=gnss` |
+| worst setup slack after synthesis at 2.353 ns, slow corner | >= 0 | +122.6 ps | `make synth BLOCK=gnss` |
+| layout of the whole block (31,502 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +80.9 ps / +85.0 ps | `make release BLOCK=gnss` |
+| setup / hold worst slack after routing, fast corner | >= 0 | +421.2 ps / +14.2 ps | `make release BLOCK=gnss` |
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=gnss` |
 | synthesized netlist: top-level test and reset from unknown state | pass, outputs known | `gnss_ctl_reg_reset` and the reset check pass | `make release BLOCK=gnss` |
 | proofs of the slot closes, QERR use, routine accounting, routine order, both queue bounds, the grant and load-tick bounds, load ticks and holdover entries | proved | the pulse front end by k-induction (length 8) at TPS 8 to 64, the servo by k-induction (length 4) with the mac abstracted, pulses of neighbouring slots two ticks apart and every setting free in every tick; their cover tasks reach every cover point (see the known issues) | `make formal` |
