@@ -162,6 +162,10 @@ specification.
      - Servo, Modes
      - ``srv_modes``, ``srv_cmd_boundary``, ``srv_random``, ``srv_random_2``,
        ``srv_random_block``, ``srv_reset``, ``srv_randinit``
+   * - a mode command written two ticks, one tick and zero ticks before a
+       pattern's last tick, and with the sequencer stopped
+     - Modes, When requests meet
+     - ``mode_cmd_boundary``
    * - holdover and the drift integrator
      - Holdover
      - ``holdover_p1``, ``holdover_p4``, ``irq_all``
@@ -183,7 +187,8 @@ specification.
      - ``syn_ontime``, ``edges_2000`` and every ``tb_loop`` test
    * - WORD_SAT from the clamp of nominal + y, of the sum with x, or both
      - Synthesizer words, Errors
-     - ``syn_word_sat``
+     - ``syn_word_sat``, and at the top level ``word_sat_inner`` (NOMINAL
+       near either end of the word, DELTA 0 and nonzero)
    * - late WORD, discarded cycle and SEQ_FAULT
      - Synthesizer words, Errors
      - ``syn_late``, ``syn_late_inside``
@@ -202,6 +207,17 @@ specification.
    * - phase step, seconds load, slew and the snapshot
      - Time of day
      - ``tod_ops``
+   * - slew rate latched at SLEW_START, also when the command follows WORD
+       or the rate is rewritten during the slew
+     - Time of day
+     - ``slew_rate_latch``
+   * - TOD_SEC written next to a wrap, with every strobe, none, or one lane
+     - Time of day, When requests meet
+     - ``tod_sec_write``
+   * - 1PPS fine code when a TPS below the count leaves more than one tick,
+       and a pulse restarted with PPS_WIDTH 0
+     - Time of day and 1PPS
+     - ``pps_fine_wrap``, ``pps_width_zero``
    * - interrupts, enables and write-one-to-clear
      - Errors, Register map
      - ``irq_all``
