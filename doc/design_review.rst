@@ -189,6 +189,50 @@ with a change to the design or its models and is covered by the test named.
      - Loss of lock takes effect at the end of the pattern, after its DRIFT,
        and the restore discards it.
      - ``sweep_step``, ``sweep_conv_lost``
+   * - F7
+     - A mode command written in the tick before a pattern's last tick, or
+       in any tick with the sequencer stopped, reached the servo in a
+       boundary tick and was held for the next boundary.
+     - medium
+     - A boundary decides from the held commands together with the one that
+       arrives in its tick.
+     - ``mode_cmd_boundary``, ``srv_cmd_boundary``
+   * - F8
+     - WORD added the SLEW_RATE register as it read at each boundary, so a
+       rate written during a slew changed it, and a SLEW_START after WORD
+       started at that load with the old rate.
+     - medium
+     - The rate is latched at SLEW_START and added to the y of WORD beside
+       the time-of-day unit.
+     - ``slew_rate_latch``
+   * - F9
+     - ``pps_fine_o`` read bit 0 of the wrapped count for r < 1, so a TPS
+       written below the count gave a fine code where r was hundreds of
+       ticks.
+     - low
+     - The whole wrapped count is tested for zero (in both blocks that use
+       the time-of-day unit).
+     - ``pps_fine_wrap``, ``gnss_ctl_pps_fine_wrap``
+   * - F10
+     - A TOD_SEC write was applied one update late in place of that
+       update's wrap, and one with no strobe lost the wrap.
+     - medium
+     - The strobed lanes load at the end of the access phase and the others
+       follow that update.
+     - ``tod_sec_write``
+   * - F11
+     - The assertion on the 1PPS width fired when PPS_WIDTH 0 restarted a
+       running pulse, which the port handled as specified.
+     - low
+     - The assertion checks the level of ``pps_o`` in every tick against the
+       width taken at the last wrap.
+     - ``pps_width_zero``, ``gnss_ctl_pps_width_zero``
+   * - F12
+     - WORD_SAT missed a word held at a limit by the clamp of NOMINAL + y
+       alone.
+     - medium
+     - WORD_SAT is set when either clamp acts.
+     - ``word_sat_inner``, ``syn_word_sat``
 
 DDMTD block
 -----------
@@ -252,6 +296,38 @@ units were built.
      - A system-domain watchdog on REF and FB stamps (WD_TICKS) acts as a
        helper-domain reset on expiry, with HELPER_LOST and the LOS interrupt.
      - ``dd_helper_stop``
+
+Findings during DDMTD verification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DF1
+     - The LOS level and the LOS toggle cross through separate synchronizer
+       bits. A toggle that settled a tick before the level lost its search
+       pulse, and one that fell first at a helper-domain reset gave a search
+       step that no expiry caused.
+     - medium
+     - The toggle edge is judged a tick after it, and the synchronizer paths
+       into the system clock are bounded to half a period, so bits launched
+       together settle at most one tick apart.
+     - ``dd_search_steps`` with the synchronizer model, the crossing rows of
+       ``make release BLOCK=dd``
+   * - DF2
+     - The clock group of the constraints left the handshake data, req and
+       ack paths untimed, and the channel matching check left out the clock
+       arrival at the mixer flops.
+     - medium
+     - Every crossing path has a maximum delay, and the matching check takes
+       the D arrival less the clock arrival.
+     - ``make release BLOCK=dd``
 
 GNSS block
 ----------
@@ -454,6 +530,22 @@ covered by the test named.
        bits.
      - bit 7 read in every ``gnss_ctl`` and ``gnss_hold`` test, the
        ``window_sum_inside`` assertion of ``kfl_gnss_mac``
+   * - GF11
+     - Writes with no byte strobe to A_LO, A_HI, D_LO, D_HI, QERR and
+       SEC_SET staged, committed, reported or loaded from present values.
+     - medium
+     - These actions need at least one strobe, and the unstrobed lanes of
+       SEC_SET follow the update of its load tick.
+     - ``gnss_ctl_nostrobe_learned``, ``gnss_ctl_nostrobe_qerr``,
+       ``gnss_ctl_nostrobe_sec``
+   * - GF12
+     - TPS raised in OFF in the last quarter of the second was taken for a
+       seconds load, and the slot closed a second time.
+     - medium
+     - The seconds-load test judges the previous count against the present
+       quarter bound.
+     - ``gnss_ctl_tps_raise``, ``a_tps_change_no_rebase`` in the ``prove``
+       task of ``formal/gnss_pps.sby``
 
 Review of the routine-order change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
