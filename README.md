@@ -353,7 +353,11 @@ as `METRIC` lines.
   0.94 at 0 ps. The half unit is common to every channel and cancels in every
   phase and period.
 - The layout spread of the `dd_clk_i` paths is static timing without on-chip
-  variation, and nothing but the 400 ps maximum delay constrains it.
+  variation, and nothing but the 400 ps maximum delay constrains it. The
+  mixer flops also match the constraint that bounds every synchronizer's
+  first flop to one helper period, and keep the 400 ps bound of their input
+  pins because an exception from a pin outranks one from a clock, which the
+  routed timing shows in force.
 - Metastability is modelled only in simulation, by the synchronizer model
   that `dd_search_steps` turns on (a changing first-stage bit settles at that
   edge or the next, by a seeded draw), and not in the proofs. The coverage
@@ -406,7 +410,9 @@ as `METRIC` lines.
 
 - The servo is proved with the mac replaced by a model of its handshake
   (any response within each routine's latency), and the pulse front end with
-  a model of the time scale that makes no seconds load. The servo proof takes
+  a model of the time scale that makes no seconds load and takes TPS changes
+  only above the tick count, so a TPS lowered below the count (a specified
+  re-base) is not covered by the proof. The servo proof takes
   closes at least 128 ticks apart. Two software steps of the time scale in
   OFF may bring two closes as close as 78 ticks, and closes from 78 to 127
   ticks apart are not covered by the proof. Software must not issue two steps
@@ -455,5 +461,8 @@ as `METRIC` lines.
 - The random order tests at the top level send no outliers, so no phase
   jump meets the write bursts there. `gnss_srv_toggle_mixed` sends outliers
   with register-rate writes at the servo's own ports.
+- No test checks a pulse stamp made in the ticks in which a TPS write
+  reaches the front end, or a TPS lowered so far below the count that the
+  time scale wraps more than once.
 - Equivalence runs with the control rule off, as for the other blocks.
   Metastability of the 1PPS synchronizer is not modelled.
