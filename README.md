@@ -229,7 +229,7 @@ as `METRIC` lines.
 | ALU routine latencies (grant to done) | within the budgets of the interface specification | WORD 17, CLK_WIN 15, LAS_WIN 8, SERVO 75, DRIFT 13, SWEEP 31, LAS_SRV 30, CHECK 124 ticks | `make test` |
 | mutation rows of Khojak-FLL, M01 to M31 without M06, whose line is gone (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 30 run, 30 killed, 0 proved equivalent, 0 waived | `make mutants` |
 | proofs of the sequencer, shadow registers, ALU grants and latencies, ADC conversion accounting and lock-in pattern records | proved | 5 unbounded proofs pass (3 by `abc pdr`, the ALU and ADC by k-induction; the ADC at two-bit codes), their cover tasks reach every cover point | `make formal` |
-| line and branch coverage of the RTL | 90% each | 99.0% of lines, 97.6% of branches, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 99.2% of lines, 97.6% of branches, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | cover points of the test plan | every point hit | 33 of 36 hit; the other 3 are listed in `dv/cov/known_unhit.txt` with reasons | `make coverage` |
 | drift integrator d driven into both limits with the error reversing, D_SAT, one-G-step exit | clamps, never wraps | 5 clamps, one exact landing on the limit, checked against the servo model (`srv_d_sat`) | `make test` |
 | every 1PPS edge across holdover entry and exit against the exact model | every edge exact | 37 edges, 0 mismatches, 6 placed where the two readings of the increment timing differ (`holdover_pps`) | `make test` |
