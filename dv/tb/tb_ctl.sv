@@ -1749,6 +1749,17 @@ module tb_ctl;
            last_access_tick, expected));
   endtask
 
+  // SLEW_ACTIVE 20 ticks after the slew starts and 50 ticks after it ends
+  task automatic check_slew_span(longint started, longint ended);
+    at_tick(started + 20);
+    tod_read();
+    expect_slew_active(1, tod_stimulus);
+    at_tick(ended + 50);
+    tod_read();
+    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
+    stop_sequencer();
+  endtask
+
   task automatic test_slew_rate_latch();
     longint load_tick;
     longint boundary;
@@ -1768,13 +1779,7 @@ module tb_ctl;
     load_tick = seq.cycle_start + LoadOffset;
     at_tick(load_tick - 20);
     tod_read();
-    at_tick(load_tick + 20);
-    tod_read();
-    expect_slew_active(1, tod_stimulus);
-    at_tick(load_tick + 3000 + 50);
-    tod_read();
-    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
-    stop_sequencer();
+    check_slew_span(load_tick, load_tick + 3000);
 
     // rate +1 at the command, register rewritten after the first load
     apply_reset(5);
@@ -1789,13 +1794,7 @@ module tb_ctl;
     cycle = seq.future_cycle_start(1) - seq.cycle_start;
     at_tick(load_tick + 3);
     wr(AddrSlewRate, 32'hF000_0000);
-    at_tick(load_tick + cycle + 20);
-    tod_read();
-    expect_slew_active(1, tod_stimulus);
-    at_tick(load_tick + 100000 + 50);
-    tod_read();
-    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
-    stop_sequencer();
+    check_slew_span(load_tick + cycle, load_tick + 100000);
 
     // rate and command between a boundary and its load, command 10 ticks ahead of the load
     apply_reset(5);
@@ -1813,13 +1812,7 @@ module tb_ctl;
     command(CmdSlewStart);
     if (last_access_tick != load_tick - 10)
       $fatal(1, "testbench: SLEW_START placed at %0d", last_access_tick);
-    at_tick(load_tick + 20);
-    tod_read();
-    expect_slew_active(1, tod_stimulus);
-    at_tick(load_tick + 3000 + 50);
-    tod_read();
-    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
-    stop_sequencer();
+    check_slew_span(load_tick, load_tick + 3000);
 
     // command after a load starts at the next one, with the rate of the command
     apply_reset(5);
@@ -1838,13 +1831,7 @@ module tb_ctl;
     load_tick += cycle;
     at_tick(load_tick - 20);
     tod_read();
-    at_tick(load_tick + 20);
-    tod_read();
-    expect_slew_active(1, tod_stimulus);
-    at_tick(load_tick + 3000 + 50);
-    tod_read();
-    expect_slew_active(0, {tod_stimulus, ", after the slew length"});
-    stop_sequencer();
+    check_slew_span(load_tick, load_tick + 3000);
     tod_stimulus = "";
   endtask
 
