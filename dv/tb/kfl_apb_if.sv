@@ -31,10 +31,10 @@ interface kfl_apb_if (
 
   // inputs are driven just after a rising edge and the responses sampled at
   // the falling edge inside the access tick, to avoid a race with flops that
-  // update on the completing edge
-  task automatic transfer(input logic write_access, input logic [11:0] addr,
-                          input logic [31:0] data, input logic [3:0] strb,
-                          output logic [31:0] rdata, output logic err);
+  // update on the completing edge. The bus is left selected after the access.
+  task automatic access(input logic write_access, input logic [11:0] addr,
+                        input logic [31:0] data, input logic [3:0] strb,
+                        output logic [31:0] rdata, output logic err);
     /*verilator no_inline_task*/
     @(posedge clk);
     psel    <= 1'b1;
@@ -55,6 +55,13 @@ interface kfl_apb_if (
     end
     rdata = prdata;
     err   = pslverr;
+  endtask
+
+  task automatic transfer(input logic write_access, input logic [11:0] addr,
+                          input logic [31:0] data, input logic [3:0] strb,
+                          output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
+    access(write_access, addr, data, strb, rdata, err);
 
     @(posedge clk);
     idle();
@@ -67,42 +74,9 @@ interface kfl_apb_if (
                             output logic [31:0] rdata, output logic write_err,
                             output logic read_err);
     /*verilator no_inline_task*/
-    @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b1;
-    paddr   <= write_addr;
-    pwdata  <= data;
-    pstrb   <= strb;
-    pprot   <= '0;
-
-    @(posedge clk);
-    penable <= 1'b1;
-
-    forever begin
-      @(negedge clk);
-      if (pready === 1'b1) break;
-      @(posedge clk);
-    end
-    write_err = pslverr;
-
-    @(posedge clk);
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= read_addr;
-    pwdata  <= '0;
-    pstrb   <= '0;
-
-    @(posedge clk);
-    penable <= 1'b1;
-
-    forever begin
-      @(negedge clk);
-      if (pready === 1'b1) break;
-      @(posedge clk);
-    end
-    rdata    = prdata;
-    read_err = pslverr;
+    logic [31:0] unused_rdata;
+    access(1'b1, write_addr, data, strb, unused_rdata, write_err);
+    access(1'b0, read_addr, '0, '0, rdata, read_err);
 
     @(posedge clk);
     idle();
