@@ -224,11 +224,15 @@ module kfl_gnss_reg
     end
   end
 
-  always_comb begin
+  function automatic logic [DataW-1:0] lanes(input logic [StrbW-1:0] strb);
+    logic [DataW-1:0] mask;
     for (int unsigned b = 0; b < StrbW; b++) begin
-      lane_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+      mask[8*b+:8] = {8{strb[b]}};
     end
-  end
+    return mask;
+  endfunction
+
+  assign lane_mask = lanes(apb_i.pstrb);
 
   function automatic logic [DataW-1:0] merge(input logic [DataW-1:0] old_value,
                                              input logic [DataW-1:0] new_value,
@@ -539,11 +543,7 @@ module kfl_gnss_reg
 
   // The lanes of SEC_SET that were not strobed follow the update of the load tick in the time
   // scale, so a wrap at the end of the access tick or of the load tick is kept.
-  always_comb begin
-    for (int unsigned b = 0; b < StrbW; b++) begin
-      sec_mask[8*b+:8] = {8{sec_strb_q[b]}};
-    end
-  end
+  assign sec_mask = lanes(sec_strb_q);
 
   // read mux
   logic [DataW-1:0] status_word;
