@@ -384,8 +384,10 @@ of 0.3 (Kp times the error slope at the lock point).
 Holdover. Entry raises ``HOLDOVER`` and folds the proportional term into the
 integrator, so y does not step. From then on only DRIFT runs, which gives ``y = i``. Holdover is
 also entered automatically, with ``CTRL.AUTO_HOLD`` set, after ``FAULT_CNT``
-consecutive invalid patterns in ACQUIRE or LOCKED. GO leaves HOLDOVER for
-ACQUIRE with i and d as they are.
+consecutive invalid patterns in ACQUIRE or LOCKED. A count that has reached
+``FAULT_CNT`` is kept until a valid pattern or a mode change, and
+``AUTO_HOLD`` is judged at each boundary (with the sequencer stopped, in every
+tick). GO leaves HOLDOVER for ACQUIRE with i and d as they are.
 
 Reacquisition sweep. The sweep searches with the interrogation frequency only.
 The sweep offset o is a register of its own that WORD adds to the
