@@ -409,8 +409,8 @@ Phase and frequency detector
 as a one-tick pulse, and a stamp is accepted while its channel is enabled and
 the helper domain is ready. An accepted stamp waits in its channel's register
 with a two-bit age that counts the ticks it has waited. It stands there from
-the tick after its arrival, and the SP_H, sp_m and COUNT_CLEAR that it meets
-are those of the tick in which it is taken. Every tick the oldest
+the tick after its arrival, and the SP_H, sp_m, NEXP, AUX_CH and COUNT_CLEAR
+that it meets are those of the tick in which it is taken. Every tick the oldest
 waiting stamp is taken, and among stamps of equal age the lowest channel, so
 stamps of one tick are taken REF first and a later stamp never overtakes an
 earlier one. A stamp waits at most NumCh - 1 ticks, far below the shortest
@@ -455,10 +455,11 @@ rise of REF's loss. The differences formed in this stage are:
 
 All tag arithmetic is modulo 2^20, and the wrap stage keeps the low NEXP bits
 and sign-extends them from bit NEXP - 1. The mask and sign bit are registered
-from NEXP, which can only change while tagging is off. A take is a previous
-stamp only when the channel's history bit is 0 or the stamp carries the gap
-flag. The history bit is set by every take and cleared when the channel's
-loss rises. An FB update and an AUX sample also need the REF valid bit.
+from the NEXP of the take stage, so a stamp is wrapped with the NEXP of the
+tick in which it was taken. A take is a previous stamp only when the
+channel's history bit is 0 or the stamp carries the gap flag. The history bit
+is set by every take and cleared when the channel's loss rises. An FB update
+and an AUX sample also need the REF valid bit.
 
 A channel is lost while it is disabled, the helper domain reports LOS for it,
 the helper domain is not ready or HELPER_LOST is set. The rise of that level
@@ -495,7 +496,10 @@ sign-extended, which is the block mean modulo N with A fraction bits. A
 restart (new AUX_EXP, AUX_CH or NEXP, loss of REF or of the AUX channel)
 clears the block and marks a micro-op still in flight as stale, because its
 request must stay valid until the mac takes it. A stale response is
-discarded.
+discarded. A restart by a new setting acts in the tick in which the value
+reaches the detector. A sample taken before that tick is discarded, and a
+stamp taken in that tick is selected by the new AUX_CH and belongs to the new
+block.
 
 Watchdog and counters
 ~~~~~~~~~~~~~~~~~~~~~

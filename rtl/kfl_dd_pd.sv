@@ -88,8 +88,8 @@ module kfl_dd_pd
       nexp_q <= cfg_i.nexp;
       aux_exp_q <= cfg_i.aux_exp;
       aux_ch_q <= cfg_i.aux_ch;
-      n_mask_q <= (tag_t'(1) << nexp_q) - tag_t'(1);
-      n_half_q <= tag_t'(1) << (nexp_q - NExpW'(1));
+      n_mask_q <= (tag_t'(1) << cfg_i.nexp) - tag_t'(1);
+      n_half_q <= tag_t'(1) << (cfg_i.nexp - NExpW'(1));
       mean_mask_q <= (AuxW'(1) << (AuxW'(nexp_q) + AuxW'(aux_exp_q))) - AuxW'(1);
       mean_half_q <= AuxW'(1) << (AuxW'(nexp_q) + AuxW'(aux_exp_q) - AuxW'(1));
       block_len_q <= AuxCntW'(1) << aux_exp_q;
@@ -207,7 +207,7 @@ module kfl_dd_pd
   assign take_usable = take && (|(select & hist_q)) && !take_stamp.gap;
   assign take_ref = select[ChRef];
   assign take_fb = select[ChFb];
-  assign take_aux = take && take_ch == aux_ch_q && take_ch >= ChW'(ChAux);
+  assign take_aux = take && take_ch == cfg_i.aux_ch && take_ch >= ChW'(ChAux);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,7 +242,7 @@ module kfl_dd_pd
     calc_freq  = freq_t'({1'b0, take_period}) - freq_t'({1'b0, ref_period_q});
     if (take_ref) begin
       calc_phase = take_stamp.tag - tag_t'(cfg_i.sp_h);
-      calc_freq  = freq_t'({1'b0, take_period}) - (freq_t'(1) <<< nexp_q);
+      calc_freq  = freq_t'({1'b0, take_period}) - (freq_t'(1) <<< cfg_i.nexp);
     end else if (take_fb) begin
       calc_phase = take_stamp.tag - prev_q[ChRef] - tag_t'(sp_m_i);
     end
@@ -350,7 +350,7 @@ module kfl_dd_pd
   logic [MaxCh-1:0] lost_rise_any;
 
   assign lost_rise_any = MaxCh'(lost_rise);
-  assign aux_restart = aux_cfg_change || lost_rise[ChRef] || lost_rise_any[aux_ch_q];
+  assign aux_restart = aux_cfg_change || lost_rise[ChRef] || lost_rise_any[cfg_i.aux_ch];
   assign aux_issue = sample_valid_q && !aux_busy_q;
   assign aux_offset = wrap(tag_t'(sample_q) - tag_t'(block_first_q), n_mask_q, n_half_q);
   assign aux_finish = aux_rsp_valid_i && !aux_stale_q && aux_fill_q == block_last_q;
@@ -611,6 +611,63 @@ module kfl_dd_pd
   a_lost_holds_loss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     $past(lost[ChRef]) |-> loss_o.ref_lost);
+  // verilog_format: on
+
+  // settings and restart count of each take
+  // A take counts the restart of its own tick, because it meets the settings of that tick.
+  int unsigned sva_restarts_q;
+  logic [NExpW-1:0] sva_calc_nexp_q;
+  logic [ChW-1:0] sva_calc_ch_q;
+  logic [ChW-1:0] sva_calc_aux_ch_q;
+  int unsigned sva_calc_restarts_q;
+  logic [ChW-1:0] sva_sample_ch_q;
+  logic [ChW-1:0] sva_sample_aux_ch_q;
+  int unsigned sva_sample_restarts_q;
+  int unsigned sva_op_restarts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_restarts_q <= 0;
+      sva_calc_nexp_q <= '0;
+      sva_calc_ch_q <= '0;
+      sva_calc_aux_ch_q <= '0;
+      sva_calc_restarts_q <= 0;
+      sva_sample_ch_q <= '0;
+      sva_sample_aux_ch_q <= '0;
+      sva_sample_restarts_q <= 0;
+      sva_op_restarts_q <= 0;
+    end else begin
+      if (aux_restart) sva_restarts_q <= sva_restarts_q + 1;
+      sva_calc_nexp_q <= cfg_i.nexp;
+      sva_calc_ch_q <= take_ch;
+      sva_calc_aux_ch_q <= cfg_i.aux_ch;
+      sva_calc_restarts_q <= aux_restart ? sva_restarts_q + 1 : sva_restarts_q;
+      if (calc_aux_q && (!sample_valid_q || aux_issue)) begin
+        sva_sample_ch_q <= sva_calc_ch_q;
+        sva_sample_aux_ch_q <= sva_calc_aux_ch_q;
+        sva_sample_restarts_q <= sva_calc_restarts_q;
+      end
+      if (aux_issue) sva_op_restarts_q <= sva_sample_restarts_q;
+    end
+  end
+
+  // verilog_format: off
+  a_wrap_take_nexp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    calc_h_q || calc_m_q || calc_aux_q |->
+    n_mask_q == (tag_t'(1) << sva_calc_nexp_q) - tag_t'(1));
+
+  a_aux_sample_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aux_issue |-> sva_sample_ch_q == sva_sample_aux_ch_q);
+
+  a_aux_sample_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aux_issue |-> sva_sample_restarts_q == sva_restarts_q);
+
+  a_aux_result_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aux_rsp_valid_i && !aux_stale_q |-> sva_op_restarts_q == sva_restarts_q);
   // verilog_format: on
 `endif
 
