@@ -201,6 +201,7 @@ package kfl_dd_model_pkg;
     bit aux_done;
     real aux_mean;
     longint aux_sum_mod;
+    longint aux_count;
     int updates_h;
     int updates_m;
     int aux_samples;
@@ -214,6 +215,8 @@ package kfl_dd_model_pkg;
       sp_m = 0;
       aux_ch = 2;
       aux = new();
+      aux_sum_mod = 0;
+      aux_count = 0;
       restart();
     endfunction
 
@@ -236,6 +239,13 @@ package kfl_dd_model_pkg;
       aux.clear();
       updates_h = 0;
       updates_m = 0;
+    endfunction
+
+    // a new AUX_EXP or AUX_CH restarts the block
+    function void set_aux(int ch, int exponent);
+      if (ch != aux_ch || exponent != aux.exponent) aux.clear();
+      aux_ch = ch;
+      aux.exponent = exponent;
     endfunction
 
     function void los_rose(int ch);
@@ -280,7 +290,10 @@ package kfl_dd_model_pkg;
           aux_valid = 1'b1;
           aux_samples++;
           aux_done = aux.add(aux_x, aux_mean);
-          if (aux_done) aux_sum_mod = aux.last_sum_mod;
+          if (aux_done) begin
+            aux_sum_mod = aux.last_sum_mod;
+            aux_count = longint'(1) << aux.exponent;
+          end
         end
       end
       have_prev[ch] = 1'b1;

@@ -6,7 +6,18 @@ module tb_dd;
   import kfl_dd_clk_pkg::*;
   import kfl_dd_model_pkg::*;
 
-  localparam int unsigned Channels = KflDdCfgDefault.NumCh;
+  // KFL_DD_FOUR_CH builds the top with four channels, every other setting at its default
+  function automatic kfl_dd_cfg_t build_cfg();
+    kfl_dd_cfg_t cfg;
+    cfg = KflDdCfgDefault;
+`ifdef KFL_DD_FOUR_CH
+    cfg.NumCh = 4;
+`endif
+    return cfg;
+  endfunction
+
+  localparam kfl_dd_cfg_t Cfg = build_cfg();
+  localparam int unsigned Channels = Cfg.NumCh;
 
   // register map
   localparam logic [11:0] RegId = 12'h000;
@@ -103,6 +114,8 @@ module tb_dd;
   kfl_dd_osc ref_osc;
   kfl_dd_osc fb_osc;
   kfl_dd_osc helper_osc;
+  kfl_dd_osc aux_osc;
+  bit aux_own_osc;
   kfl_dd_tagger tagger[Channels];
   kfl_dd_pd_model pd;
 
@@ -120,6 +133,7 @@ module tb_dd;
     ref_osc.advance(dt_ps);
     fb_osc.advance(dt_ps);
     helper_osc.advance(dt_ps);
+    aux_osc.advance(dt_ps);
   endfunction
 
   function automatic real jitter();
@@ -130,7 +144,10 @@ module tb_dd;
     logic [Channels-1:0] levels;
     levels[ChRef] = ref_osc.level(jitter(), 0.0);
     levels[ChFb] = fb_osc.level(jitter(), 0.0);
-    for (int ch = ChAux; ch < Channels; ch++) levels[ch] = ref_osc.level(aux_delay_ps[ch] + jitter(), 0.0);
+    for (int ch = ChAux; ch < Channels; ch++) begin
+      levels[ch] = aux_own_osc ? aux_osc.level(aux_delay_ps[ch] + jitter(), 0.0)
+                               : ref_osc.level(aux_delay_ps[ch] + jitter(), 0.0);
+    end
     return levels & ~blank;
   endfunction
 
@@ -138,7 +155,7 @@ module tb_dd;
   function automatic real channel_phase(int ch);
     if (ch == ChRef) return ref_osc.beat_phase(0.0);
     if (ch == ChFb) return fb_osc.beat_phase(0.0);
-    return ref_osc.beat_phase(aux_delay_ps[ch]);
+    return aux_own_osc ? aux_osc.beat_phase(aux_delay_ps[ch]) : ref_osc.beat_phase(aux_delay_ps[ch]);
   endfunction
 
   // the levels for the next rising edge are driven at the falling edge before it
@@ -180,7 +197,14 @@ module tb_dd;
   logic [15:0] dac_m_word;
   logic dac_m_load;
 
-  kfl_dd_top u_dut (
+  // the default build sets no parameter, because the gate-level netlist of the top has none
+  kfl_dd_top
+`ifdef KFL_DD_FOUR_CH
+  #(
+    .CFG(Cfg)
+  )
+`endif
+  u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .clk_dmtd_i  (clk_dmtd),
@@ -2086,6 +2110,188 @@ module tb_dd;
              los_cycles, latest, jitter_on);
   endtask
 
+  // AUX_CH changed around the arrival of a stamp of the old channel
+  string aux_change_failures[$];
+  int aux_changes;
+  int aux_open_arrivals;
+  logic [31:0] aux_mean_read;
+  logic [31:0] aux_count_read;
+
+  // the crossing accepts a stamp at the fourth helper edge after the sample
+  // that closed its window, and the detector sees it in the tick after the
+  // third system edge that follows. A system edge at the same instant as the
+  // accepting edge leaves the count open, so exact is 0 then.
+  function automatic void predict_arrival(output longint arrival, output bit exact);
+    real edge_time;
+    longint accept_ps;
+    longint since_first;
+    longint next_edge;
+    edge_time = t_helper;
+    repeat (4) edge_time = edge_time + exact_helper_period();
+    accept_ps = longint'(edge_time);
+
+    // system edge m, counted from 0, starts tick m + 1
+    since_first = accept_ps - longint'(sys_period_ps / 2 + 1);
+    exact = (since_first % sys_period_ps) != 0;
+    next_edge = since_first / sys_period_ps + 1;
+    arrival = next_edge + 2 + 1;
+  endfunction
+
+  // one write whose access phase is the given tick
+  task automatic write_at(input longint access_tick, input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic err;
+    longint edge_index;
+    bus.get(1);
+    @(negedge clk);
+    if (tick > access_tick - 2) fail($sformatf("write for tick %0d placed at tick %0d", access_tick, tick));
+    while (tick < access_tick - 2) @(negedge clk);
+    apb.access(1'b1, addr, data, 4'hF, rdata, err);
+    edge_index = ($time - longint'(sys_period_ps / 2 + 1)) / sys_period_ps + 1;
+    if (tick != access_tick || edge_index != tick) begin
+      fail($sformatf("access phase in tick %0d (%0d by the clock), %0d wanted", tick, edge_index, access_tick));
+    end
+    @(posedge clk);
+    apb.idle();
+    bus.put(1);
+    if (err) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+  endtask
+
+  task automatic check_aux_blocks(input int blocks, input string what);
+    int first;
+    longint mean;
+    longint count;
+    first = aux_blocks;
+    for (int block = 1; block <= blocks; block++) begin
+      while (aux_blocks < first + block) @(posedge clk_dmtd);
+      mean = pd.aux_sum_mod;
+      count = pd.aux_count;
+      wait_helper_edges(200);
+      reg_read(RegAuxCount, aux_count_read);
+      if (longint'(aux_count_read) != count) begin
+        fail($sformatf("%s, block %0d: AUX_COUNT %0d, model %0d", what, block, aux_count_read, count));
+      end
+      reg_read(RegAuxMean, aux_mean_read);
+      if (longint'(signed'(aux_mean_read)) != mean) begin
+        fail($sformatf("%s, block %0d: AUX_MEAN 0x%08h, model 0x%08h", what, block, aux_mean_read, 32'(mean)));
+      end
+      if (verbose) $display("%s, block %0d: AUX_MEAN 0x%08h AUX_COUNT %0d", what, block, aux_mean_read, count);
+    end
+  endtask
+
+  // The access phase is placed offset ticks from the predicted arrival of the
+  // old channel's next stamp. Up to the arrival the stamp is no sample and the
+  // registers keep the last block, and a later write may find it summed or
+  // discarded in flight. After a failed change the design's blocks can end on
+  // other samples than the model's, so only the first case is checked then,
+  // against the values last read.
+  task automatic aux_change(input int new_ch, input int exponent, input int offset, input int blocks,
+                            inout bit aligned);
+    int old_ch;
+    int errors;
+    longint stamps;
+    longint arrival;
+    bit exact;
+    longint mean_before;
+    longint count_before;
+    longint mean_after;
+    longint count_after;
+    logic [31:0] word;
+    logic [31:0] mean;
+    logic [31:0] count;
+    bit kept;
+    bit summed;
+    string what;
+    old_ch = pd.aux_ch;
+    word = (32'(new_ch) << 8) | 32'(exponent);
+    what = $sformatf("AUX_CFG 0x%03h at arrival %s%0d of a channel %0d stamp", word, (offset < 0) ? "" : "+",
+                     offset, old_ch);
+    errors = error_count;
+
+    mean_before = aligned ? pd.aux_sum_mod : longint'(signed'(aux_mean_read));
+    count_before = aligned ? pd.aux_count : longint'(aux_count_read);
+    stamps = stamps_seen[old_ch];
+    while (stamps_seen[old_ch] == stamps) @(posedge clk_dmtd);
+    predict_arrival(arrival, exact);
+    if (!exact) aux_open_arrivals++;
+    mean_after = pd.aux_sum_mod;
+    count_after = pd.aux_count;
+    write_at(arrival + offset, RegAuxCfg, word);
+    pd.set_aux(new_ch, exponent);
+
+    // old stamp
+    while (tick < arrival + 60) @(posedge clk);
+    reg_read(RegAuxCount, count);
+    reg_read(RegAuxMean, mean);
+    kept = longint'(count) == count_before && longint'(signed'(mean)) == mean_before;
+    summed = longint'(count) == count_after && longint'(signed'(mean)) == mean_after;
+    if (offset <= 0 && exact && !kept) begin
+      fail($sformatf("%s: AUX_MEAN 0x%08h AUX_COUNT %0d after the old stamp, model 0x%08h and %0d (0x%08h and %0d %s)",
+                     what, mean, count, 32'(mean_before), count_before, 32'(mean_after), count_after,
+                     "with the old stamp as a sample"));
+    end else if (aligned && !kept && !summed) begin
+      fail($sformatf("%s: AUX_MEAN 0x%08h AUX_COUNT %0d after the old stamp, model 0x%08h and %0d or 0x%08h and %0d",
+                     what, mean, count, 32'(mean_before), count_before, 32'(mean_after), count_after));
+    end
+
+    // blocks of the new channel
+    check_aux_blocks(blocks, what);
+    aux_changes++;
+    aligned = error_count == errors;
+    if (!aligned) aux_change_failures.push_back(what);
+  endtask
+
+  task automatic test_aux_ch_change(input int first_offset, input int last_offset, input int blocks);
+    real period_ps;
+    logic [31:0] value;
+    bit aligned;
+    if (Channels != 4) begin
+      fail($sformatf("aux_ch_change needs NumCh 4, this build has %0d", Channels));
+      return;
+    end
+    if (nexp != 10) fail($sformatf("aux_ch_change runs at NEXP 10, not %0d", nexp));
+
+    // AUX channels a few ppm from REF and a third of a cycle apart
+    period_ps = 1.0e12 / f_in_hz;
+    aux_own_osc = 1'b1;
+    aux_osc.set_offset(2.0e-6);
+    aux_delay_ps[ChAux] = 0.2 * period_ps;
+    aux_delay_ps[ChAux + 1] = aux_delay_ps[ChAux] + period_ps / 3.0;
+    fb_osc.add_cycles(0.5);
+
+    glitch = 16;
+    los_beats = 2;
+    tag_cfg_value = 32'h0210_0A0F;
+    reg_write(RegTagCfg, tag_cfg_value);
+    reg_write(RegWdTicks, 32'h0);
+    reg_write(RegAuxCfg, 32'h201);
+    pd.set_aux(2, 1);
+    start_tagging();
+    check_aux_blocks(3, "AUX_CFG 0x201");
+    aligned = 1'b1;
+
+    // AUX_EXP 1, then 0
+    for (int exponent = 1; exponent >= 0; exponent--) begin
+      if (exponent == 0) begin
+        wait_quiet(40, 40);
+        reg_write(RegAuxCfg, 32'h200);
+        pd.set_aux(2, 0);
+        check_aux_blocks(2, "AUX_CFG 0x200");
+        aligned = 1'b1;
+      end
+      for (int offset = first_offset; offset <= last_offset; offset++) begin
+        aux_change(3, exponent, offset, blocks, aligned);
+        aux_change(2, exponent, offset, blocks, aligned);
+      end
+    end
+
+    reg_read(RegEvents, value);
+    if (value != 0) fail($sformatf("EVENTS 0x%08h with clean clocks", value));
+    foreach (aux_change_failures[k]) $display("failed: %s", aux_change_failures[k]);
+    $display("METRIC aux_ch_changes=%0d failed_changes=%0d offsets=%0d..%0d blocks=%0d open_arrivals=%0d",
+             aux_changes, aux_change_failures.size(), first_offset, last_offset, blocks, aux_open_arrivals);
+  endtask
+
   task automatic run_test();
     int beats;
     int steps;
@@ -2186,6 +2392,20 @@ module tb_dd;
         cycle_budget = longint'(rounds + 2) * 16 * beat_cycles() * 4;
         test_search_steps(rounds);
       end
+      "aux_ch_change": begin
+        int first_offset;
+        int last_offset;
+        int blocks;
+        first_offset = -10;
+        last_offset = 24;
+        blocks = 3;
+        void'($value$plusargs("FIRST_OFFSET=%d", first_offset));
+        void'($value$plusargs("LAST_OFFSET=%d", last_offset));
+        void'($value$plusargs("BLOCKS=%d", blocks));
+        cycle_budget = longint'(last_offset - first_offset + 1) * 4 * (2 * blocks + 3) * beat_cycles() * 4
+                       + 100 * beat_cycles() * 4;
+        test_aux_ch_change(first_offset, last_offset, blocks);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -2215,6 +2435,8 @@ module tb_dd;
     ref_osc = new(f_in_hz);
     fb_osc = new(f_in_hz);
     helper_osc = new(f_in_hz * real'(beat_cycles()) / real'(beat_cycles() + 1));
+    aux_osc = new(f_in_hz);
+    aux_own_osc = 1'b0;
     foreach (aux_delay_ps[ch]) aux_delay_ps[ch] = 0.0;
     foreach (tagger[ch]) tagger[ch] = new();
     pd = new(Channels);
