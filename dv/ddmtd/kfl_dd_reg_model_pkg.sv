@@ -2,7 +2,11 @@
 
 package kfl_dd_reg_model_pkg;
 
+`ifdef KFL_DD_FOUR_CH
+  localparam int NumCh = 4;
+`else
   localparam int NumCh = 3;
+`endif
   localparam longint TagMod = 64'd1 << 20;
 
   // register offsets
@@ -72,7 +76,7 @@ package kfl_dd_reg_model_pkg;
   localparam bit [31:0] IrqMask = 32'h1FF;
 
   localparam bit [31:0] IdValue = 32'h4B44_4401;
-  localparam bit [31:0] TagCfgReset = 32'h0420_0E07;
+  localparam bit [31:0] TagCfgReset = 32'h0420_0E00 | ((1 << NumCh) - 1);
   localparam bit [31:0] LosAll = ((1 << NumCh) - 1) << StatusLos;
 
   typedef enum {
@@ -122,7 +126,7 @@ package kfl_dd_reg_model_pkg;
     return loop == 0 ? "H" : "M";
   endfunction
 
-  // register map of the interface specification for three channels
+  // register map of the interface specification for NumCh channels
   function automatic void build_map(ref reg_entry_t map[$]);
     string loop_regs[10] = '{"CTRL", "BIAS", "KP", "KI", "KF", "LOCK", "UNLOCK", "FREQ", "SEARCH", "HOLD"};
     bit [31:0] loop_masks[10] = '{
@@ -441,6 +445,13 @@ package kfl_dd_reg_model_pkg;
     longint aux_count;
     int aux_blocks;
 
+    // the latest block end, and what it replaced, for a restart that finds it in flight
+    longint tick;
+    longint aux_end_tick;
+    longint aux_prev_mean;
+    longint aux_prev_count;
+    bit aux_prev_done;
+
     longint overruns;
     longint glitches;
     bit [31:0] raw_events;
@@ -477,6 +488,8 @@ package kfl_dd_reg_model_pkg;
       aux_mean   = 0;
       aux_count  = 0;
       aux_blocks = 0;
+      tick = 0;
+      aux_end_tick = -1000;
       overruns   = 0;
       glitches   = 0;
       raw_events = 0;
@@ -485,6 +498,15 @@ package kfl_dd_reg_model_pkg;
     function void aux_restart();
       aux_samples = 0;
       aux_sum = 0;
+    endfunction
+
+    // the latest block end never reached AUX_MEAN
+    function void aux_discard_end();
+      aux_mean = aux_prev_mean;
+      aux_count = aux_prev_count;
+      raw_events[IrqAuxDone] = aux_prev_done;
+      aux_blocks--;
+      aux_end_tick = -1000;
     endfunction
 
     // rise of a channel's loss
@@ -505,6 +527,10 @@ package kfl_dd_reg_model_pkg;
       aux_samples++;
       block = longint'(1) << aux_exp;
       if (aux_samples == block) begin
+        aux_prev_mean = aux_mean;
+        aux_prev_count = aux_count;
+        aux_prev_done = raw_events[IrqAuxDone];
+        aux_end_tick = tick;
         aux_mean  = wrap_n(aux_sum, n() * block);
         aux_count = block;
         aux_blocks++;

@@ -109,7 +109,18 @@ module tb_dd_ctl;
   logic [15:0] dac_m_word;
   logic dac_m_load;
 
-  kfl_dd_top dut (
+  function automatic kfl_dd_pkg::kfl_dd_cfg_t dut_cfg();
+    kfl_dd_pkg::kfl_dd_cfg_t cfg;
+    cfg = kfl_dd_pkg::KflDdCfgDefault;
+    cfg.NumCh = NumCh;
+    return cfg;
+  endfunction
+
+  localparam kfl_dd_pkg::kfl_dd_cfg_t DutCfg = dut_cfg();
+
+  kfl_dd_top #(
+      .CFG(DutCfg)
+  ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .clk_dmtd_i  (clk_dmtd),
@@ -194,6 +205,112 @@ module tb_dd_ctl;
 
   bit model_raw_los;
 
+  // exact detector timing: each stamp is taken in its own tick, against the
+  // settings in force in that tick
+  typedef struct {
+    stamp_t stamp;
+    longint arrival;
+  } flight_t;
+
+  typedef struct {
+    int channel;
+    longint tick;
+    bit disabled;
+  } loss_t;
+
+  bit exact_takes;
+  flight_t in_flight[$];
+  flight_t waiting[$];
+  loss_t loss_pending[$];
+  longint last_take_tick[NumCh];
+  longint loss_tick[NumCh];
+
+  function automatic longint tick_at(longint time_ps);
+    if ((time_ps - FirstRise) % Period == 0) $fatal(1, "testbench: helper edge at %0d meets a system edge", time_ps);
+    return time_ps < FirstRise ? 0 : (time_ps - FirstRise) / Period + 1;
+  endfunction
+
+  // the crossing accepts a stamp at the fourth helper edge after the edge of
+  // its closing sample, and delivers it in the tick after the third system edge
+  function automatic longint arrival_tick(longint close_time);
+    return tick_at(close_time + 4 * helper_period) + 3;
+  endfunction
+
+  // los_o rises three helper edges after the model's expiry and passes two flops
+  function automatic longint loss_rise_tick(longint expiry_time);
+    return tick_at(expiry_time + 3 * helper_period) + 2;
+  endfunction
+
+  // a restart at the end of tick restart_at. A block end taken in the five
+  // ticks before it or in that tick is still in flight, because its response
+  // needs the take, wrap and AUX stages and the 4 ticks of the mac, so it is
+  // discarded. Further back the specification gives no bound, so the tests keep
+  // block ends out of ticks restart_at - 11 to restart_at - 6.
+  function automatic void aux_restart_at(longint restart_at, bit ends_in_flight);
+    if (ends_in_flight && pd.aux_end_tick >= restart_at - 5) pd.aux_discard_end();
+    else if (pd.aux_end_tick >= restart_at - 11)
+      $fatal(1, "testbench: AUX block end in tick %0d, too close to a restart in tick %0d", pd.aux_end_tick,
+             restart_at);
+    pd.aux_restart();
+  endfunction
+
+  function automatic void drop_waiting(int ch);
+    flight_t kept[$];
+    foreach (waiting[i]) if (waiting[i].stamp.channel != ch) kept.push_back(waiting[i]);
+    waiting = kept;
+  endfunction
+
+  function automatic void detector_tick(longint tick);
+    int pick;
+    int ch;
+    loss_t later[$];
+
+    // the oldest waiting stamp is taken, arrivals join the wait, and a loss
+    // rise drops the waiting stamps of its channel but not the one just taken
+    pick = -1;
+    foreach (waiting[i]) begin
+      if (waiting[i].arrival >= tick) continue;
+      if (pick < 0 || waiting[i].arrival < waiting[pick].arrival ||
+          (waiting[i].arrival == waiting[pick].arrival && waiting[i].stamp.channel < waiting[pick].stamp.channel))
+        pick = i;
+    end
+    if (pick >= 0) begin
+      ch = waiting[pick].stamp.channel;
+      pd.tick = tick;
+      pd.take(waiting[pick].stamp);
+      stamps_taken[ch]++;
+      last_take_tick[ch] = tick;
+      if (verbose) $display("tick %0d: model take ch %0d tag %0d", tick, ch, waiting[pick].stamp.tag);
+      waiting.delete(pick);
+    end
+
+    for (int i = 0; i < in_flight.size();) begin
+      if (in_flight[i].arrival < tick) $fatal(1, "testbench: stamp of tick %0d not delivered", in_flight[i].arrival);
+      if (in_flight[i].arrival == tick) begin
+        if (channel_watched(in_flight[i].stamp.channel)) waiting.push_back(in_flight[i]);
+        in_flight.delete(i);
+      end else begin
+        i++;
+      end
+    end
+
+    foreach (loss_pending[i]) begin
+      if (loss_pending[i].tick != tick) begin
+        later.push_back(loss_pending[i]);
+        continue;
+      end
+      ch = loss_pending[i].channel;
+      if (!loss_pending[i].disabled && !channel_watched(ch)) continue;
+      loss_tick[ch] = tick;
+      drop_waiting(ch);
+      if (ch == 0 || ch == pd.aux_ch) aux_restart_at(tick, 1'b0);
+      pd.lost(ch);
+    end
+    loss_pending = later;
+  endfunction
+
+  always @(negedge clk) if (exact_takes) detector_tick(now_tick());
+
   function automatic void helper_sample(logic [NumCh-1:0] levels, longint tag);
     stamp_t stamp;
     longint value;
@@ -237,12 +354,17 @@ module tb_dd_ctl;
 
         // the next REF or FB stamp clears HELPER_LOST and is a previous stamp only
         if (helper_lost && ch <= 1 && regs.tag_en() && regs.channel_enabled(ch) && helper_up) helper_lost = 1'b0;
+        if (exact_takes) begin
+          in_flight.push_back('{stamp, arrival_tick($time)});
+          continue;
+        end
         if (!channel_watched(ch)) continue;
         if (ch == 0) pd_before_ref = new pd;
         pd.take(stamp);
         stamps_taken[ch]++;
       end else if (!was_lost && model_los(ch)) begin
-        pd.lost(ch);
+        if (exact_takes && !tagger_los && tagger[ch].los) loss_pending.push_back('{ch, loss_rise_tick($time), 1'b0});
+        else pd.lost(ch);
         model_raw_los = 1'b1;
       end
     end
@@ -437,7 +559,11 @@ module tb_dd_ctl;
             hset_run   = 1'b1;
           end else begin
             hset_run = 1'b0;
-            for (int ch = 0; ch < NumCh; ch++) if (before_watched_ch(ch, old_word)) pd.lost(ch);
+            for (int ch = 0; ch < NumCh; ch++) begin
+              if (!before_watched_ch(ch, old_word)) continue;
+              if (exact_takes) loss_pending.push_back('{ch, tick + 1, 1'b1});
+              else pd.lost(ch);
+            end
             helper_lost = 1'b0;
           end
         end
@@ -445,6 +571,7 @@ module tb_dd_ctl;
       RegTagCfg: begin
         if (old_word[12:8] != new_word[12:8]) begin
           pd.nexp = regs.nexp();
+          if (exact_takes) aux_restart_at(tick, 1'b1);
           pd.aux_restart();
           pd.sp_m = mod_pos(longint'(regs.rw[RegSpM]), pd.n());
         end
@@ -456,6 +583,7 @@ module tb_dd_ctl;
         pd.sp_m_pending = regs.rw[RegMBase+LoopCtrl][0];
       end
       RegAuxCfg: begin
+        if (old_word != new_word && exact_takes) aux_restart_at(tick, 1'b1);
         if (old_word != new_word) pd.aux_restart();
         pd.aux_exp = int'(new_word[3:0]);
         pd.aux_ch  = int'(new_word[9:8]);
@@ -576,7 +704,8 @@ module tb_dd_ctl;
       RegIrqRaw: return model_raw();
       RegIrqStatus: return model_raw() & regs.rw[RegIrqEn];
       RegEvents: return {16'(pd.glitches), 16'(pd.overruns)};
-      RegStamp0, RegStamp0 + 4, RegStamp0 + 8: return 32'(pd.stamp_reg[(addr-RegStamp0)/4]);
+      RegStamp0, RegStamp0 + 4, RegStamp0 + 8, RegStamp0 + 12:
+      return (addr - RegStamp0) / 4 < NumCh ? 32'(pd.stamp_reg[(addr-RegStamp0)/4]) : 32'h0;
       RegEH: return 32'(pd.e_h);
       RegFH: return 32'(pd.f_h);
       RegEM: return 32'(pd.e_m);
@@ -777,8 +906,8 @@ module tb_dd_ctl;
   endtask
 
   task automatic default_inputs();
-    phase = '{100, 160, 220};
-    high_units = '{longint'(beat / 2), longint'(beat / 2), longint'(beat / 2)};
+    foreach (phase[ch]) phase[ch] = 100 + 60 * ch;
+    high_units = '{default: longint'(beat / 2)};
     stop = '0;
   endtask
 
@@ -2123,7 +2252,7 @@ module tb_dd_ctl;
   // stamps of several channels in one tick pair REF first
   task automatic test_same_tick();
     watchdog_ticks = 150_000;
-    phase = '{100, 100, 100};
+    phase = '{default: 100};
     power_up();
     program_tagging(4'h7, 10, 16, 4);
     wr(RegSpM, 32'h5);
@@ -2524,6 +2653,289 @@ module tb_dd_ctl;
     if (pd.aux_blocks < 4) fail($sformatf("only %0d AUX blocks", pd.aux_blocks));
   endtask
 
+  // AUX_CH changes around the stamps of the old and the new channel, at four
+  // channels. Every stamp is taken in the tick that the crossing and the
+  // detector's queue give, and the setting in force in that tick decides
+  // whether it is a sample.
+  function automatic bit [31:0] aux_cfg_word(int channel, int aux_exp);
+    return {22'd0, 2'(channel), 4'd0, 4'(aux_exp)};
+  endfunction
+
+  // take ticks of the next stamps of channels 2 and 3, beats after their latest
+  // closes; of one arrival tick the lower channel is taken first
+  function automatic void next_aux_takes(int beats, output longint take[2]);
+    longint arrival[2];
+    for (int i = 0; i < 2; i++) arrival[i] = arrival_tick(last_close_time[2+i] + beats * beat * helper_period);
+    take[0] = arrival[0] + 1;
+    take[1] = arrival[1] + 1;
+    if (arrival[0] == arrival[1]) take[1]++;
+  endfunction
+
+  task automatic clear_aux_done(string what);
+    if (model_raw()[IrqAuxDone]) write_check(RegIrqRaw, 32'h1 << IrqAuxDone, 4'hF, what);
+  endtask
+
+  // beats until the first block after the change has completed, and one more.
+  // A beat holds two quiet stretches when the AUX edges lie apart from REF and FB.
+  task automatic aux_blocks_after(int blocks_at_change, int aux_exp, string what);
+    int beats;
+    beats = 0;
+    while (pd.aux_blocks <= blocks_at_change && beats < 2 * (1 << aux_exp) + 8) begin
+      check_beat(what);
+      beats++;
+    end
+    if (pd.aux_blocks <= blocks_at_change) $fatal(1, "testbench: %s: no AUX block in the model", what);
+    check_beat(what);
+  endtask
+
+  int aux_cases;
+
+  // a fresh block of the old channel, completed in the model before any read, so
+  // that a case starts from the same block in the design whatever the last case left
+  task automatic aux_align(int old_ch, int aux_exp, string what);
+    int blocks;
+    int beats;
+    if (regs.rw[RegAuxCfg] == aux_cfg_word(old_ch, aux_exp)) wr(RegAuxCfg, aux_cfg_word(old_ch, aux_exp == 0));
+    wr(RegAuxCfg, aux_cfg_word(old_ch, aux_exp));
+    blocks = pd.aux_blocks;
+    beats  = 0;
+    while (pd.aux_blocks == blocks && beats < 2 * (1 << aux_exp) + 8) begin
+      wait_next_quiet(int'(regs.rw[RegTagCfg][23:16]) + 60, 100);
+      beats++;
+    end
+    if (pd.aux_blocks == blocks) $fatal(1, "testbench: %s: no AUX block in the model", what);
+    check_beat(what);
+  endtask
+
+  task automatic aux_ch_case(int aux_exp, int old_ch, int offset, string what);
+    int new_ch;
+    longint take[2];
+    longint access_tick;
+    int blocks_at_change;
+    int errors_before;
+    new_ch = 5 - old_ch;
+    aux_align(old_ch, aux_exp, {what, ", before the change"});
+    clear_aux_done(what);
+    next_aux_takes(1, take);
+    access_tick = take[old_ch-2] - 1 + offset;
+    errors_before = errors;
+    write_check(RegAuxCfg, aux_cfg_word(new_ch, aux_exp), 4'hF, what, access_tick);
+    blocks_at_change = pd.aux_blocks;
+    aux_blocks_after(blocks_at_change, aux_exp, what);
+    if (errors > errors_before)
+      $display("MISMATCH %s: write in tick a = %0d, old stamp taken in a%+0d, new stamp in a%+0d", what, access_tick,
+               take[old_ch-2] - access_tick, take[new_ch-2] - access_tick);
+    if (last_take_tick[2] < take[0] || last_take_tick[3] < take[1])
+      $fatal(1, "testbench: %s: stamps taken in ticks %0d and %0d, planned %0d and %0d", what, last_take_tick[2],
+             last_take_tick[3], take[0], take[1]);
+    aux_cases++;
+  endtask
+
+  task automatic aux_ch_setup(bit [3:0] ch_en, int nexp, int aux_word, longint phase3);
+    exact_takes = 1'b1;
+    phase[2] = 420;
+    phase[3] = phase3;
+    power_up();
+    wr(RegWdTicks, 32'h0);
+    program_tagging(ch_en, nexp, 16, 2);
+    wr(RegAuxCfg, aux_word);
+    start_tagging();
+    repeat (4) check_beat("channel 2 blocks");
+  endtask
+
+  task automatic test_aux_ch_change();
+    int exps[3] = '{0, 1, 3};
+    int deltas[4] = '{0, 1, -1, 340};
+    watchdog_ticks = 6_000_000;
+    aux_ch_setup(4'hF, 10, 32'h201, 420);
+    foreach (exps[e]) begin
+      foreach (deltas[d]) begin
+        wait_quiet(76, 100);
+        phase[3] = phase[2] + deltas[d];
+        repeat (2) check_beat("AUX phase set");
+        for (int old_ch = 2; old_ch <= 3; old_ch++) begin
+          for (int offset = -4; offset <= 4; offset++)
+            aux_ch_case(exps[e], old_ch, offset, $sformatf(
+                        "AUX_EXP %0d, AUX_CH %0d to %0d, channel 3 %0d cycles after 2, write %0d ticks from the old stamp",
+                        exps[e],
+                        old_ch,
+                        5 - old_ch,
+                        deltas[d],
+                        offset - 1
+                        ));
+        end
+      end
+    end
+    $display("METRIC aux_ch_cases=%0d aux_blocks=%0d", aux_cases, pd.aux_blocks);
+  endtask
+
+  // AUX_CH changed around the rise of the LOS bit of the stopped new or old
+  // channel, with a stamp of the other channel near the rise. Returns done once
+  // the write would fall past both events.
+  task automatic aux_los_case(int aux_exp, int old_ch, bit stop_new, int offset, string what, output bit done);
+    int new_ch;
+    int stopped;
+    int running;
+    longint expiry;
+    longint rise;
+    longint take;
+    longint best;
+    longint access_tick;
+    int blocks_at_change;
+    int errors_before;
+    new_ch = 5 - old_ch;
+    stopped = stop_new ? new_ch : old_ch;
+    running = 5 - stopped;
+    done = 1'b0;
+    aux_align(old_ch, aux_exp, {what, ", before the change"});
+    clear_aux_done(what);
+    if (model_raw()[IrqLos]) write_check(RegIrqRaw, 32'h1 << IrqLos, 4'hF, what);
+    write_check(RegIrqEn, 32'h1 << IrqLos, 4'hF, what);
+    wait_quiet(76, 100);
+
+    // the stopped input's last stamp is its latest close
+    expiry = last_close_time[stopped] + longint'(regs.rw[RegTagCfg][26:24]) * pd.n() * helper_period;
+    rise = loss_rise_tick(expiry);
+    take = 0;
+    for (int beats = 1; beats <= 4; beats++) begin
+      best = arrival_tick(last_close_time[running] + beats * beat * helper_period) + 1;
+      if (beats == 1 || (best > rise ? best - rise : rise - best) < (take > rise ? take - rise : rise - take))
+        take = best;
+    end
+    access_tick = (rise < take ? rise : take) - 2 + offset;
+    if (access_tick + 1 > (rise > take ? rise : take) + 1) begin
+      done = 1'b1;
+      write_check(RegIrqEn, 32'h0, 4'hF, what);
+      return;
+    end
+    errors_before = errors;
+    set_stop(stopped, 1'b1);
+    write_check(RegAuxCfg, aux_cfg_word(new_ch, aux_exp), 4'hF, $sformatf(
+                "%s, LOS in tick %0d, stamp in tick %0d", what, rise, take), access_tick);
+    blocks_at_change = pd.aux_blocks;
+    at_tick(rise + 4);
+    if (loss_tick[stopped] != rise) $fatal(1, "testbench: %s: model LOS in tick %0d", what, loss_tick[stopped]);
+    if (irq_rise_tick != rise + 3)
+      fail($sformatf("%s: irq_o rose in tick %0d for a LOS bit rising in tick %0d", what, irq_rise_tick, rise));
+    check_beat(what);
+    if (last_take_tick[running] != take)
+      $fatal(1, "testbench: %s: stamp taken in tick %0d, planned %0d", what, last_take_tick[running], take);
+    clear_irq(IrqLos, what);
+    write_check(RegIrqEn, 32'h0, 4'hF, what);
+    wait_quiet(76, 100);
+    set_stop(stopped, 1'b0);
+    aux_blocks_after(blocks_at_change, aux_exp, what);
+    if (errors > errors_before)
+      $display("MISMATCH %s: write in tick a = %0d, LOS rises in a%+0d, stamp of channel %0d taken in a%+0d", what,
+               access_tick, rise - access_tick, running, take - access_tick);
+    aux_cases++;
+  endtask
+
+  task automatic test_aux_ch_los();
+    int exps[2] = '{0, 1};
+    bit done;
+    watchdog_ticks = 6_000_000;
+    aux_ch_setup(4'hF, 10, 32'h201, 420);
+    foreach (exps[e]) begin
+      for (int stop_new = 0; stop_new <= 1; stop_new++) begin
+        for (int old_ch = 2; old_ch <= 3; old_ch++) begin
+          for (int shift = -1; shift <= 1; shift++) begin
+            int stopped;
+            stopped = stop_new ? 5 - old_ch : old_ch;
+
+            // the running channel's stamp two beats on falls near the LOS rise
+            wait_quiet(76, 100);
+            phase[stopped] = 420;
+            phase[5-stopped] = 466 + shift;
+            repeat (2) check_beat("AUX phases set");
+            done = 1'b0;
+            for (int offset = 0; !done; offset++)
+              aux_los_case(exps[e], old_ch, stop_new, offset, $sformatf(
+                           "AUX_EXP %0d, AUX_CH %0d to %0d, %s channel stopped, write at %0d",
+                           exps[e],
+                           old_ch,
+                           5 - old_ch,
+                           stop_new ? "new" : "old",
+                           offset
+                           ), done);
+          end
+        end
+      end
+    end
+    $display("METRIC aux_los_cases=%0d aux_blocks=%0d", aux_cases, pd.aux_blocks);
+  endtask
+
+  // two writes with access phases in access_tick and two ticks later, each
+  // taking effect in the model at the end of its own access phase
+  task automatic write_pair(longint access_tick, bit [11:0] first_addr, bit [31:0] first_data,
+                            bit [11:0] second_addr, bit [31:0] second_data, string what);
+    bit [11:0] addr[2];
+    bit [31:0] data[2];
+    bit [31:0] old_word;
+    bit err;
+    addr = '{first_addr, second_addr};
+    data = '{first_data, second_data};
+    at_tick(access_tick - 2);
+    @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      raw_setup(1'b1, addr[i], data[i], 4'hF);
+      @(posedge clk);
+      apb.penable <= 1'b1;
+      @(negedge clk);
+      err = apb.pslverr;
+      @(posedge clk);
+      if (i == 1) apb.idle();
+      if (err !== regs.refused_write(addr[i], data[i], 4'hF))
+        fail($sformatf("%s: write of %s: pslverr %b", what, regs.name(addr[i]), err));
+      if (!err) begin
+        old_word = regs.rw[addr[i]];
+        regs.write(addr[i], data[i], 4'hF);
+        write_effects(addr[i], data[i], 4'hF, old_word, access_tick + 2 * i);
+      end
+    end
+  endtask
+
+  // TAG_EN cleared around a REF or AUX stamp, NEXP changed two ticks later
+  // while stamps still arrive from the crossing, then tagging at the new N
+  task automatic test_aux_nexp_change();
+    int nexp;
+    int aux_exp;
+    longint take;
+    longint access_tick;
+    int errors_before;
+    watchdog_ticks = 2_000_000;
+    aux_ch_setup(4'hF, 10, 32'h301, 800);
+    nexp = 10;
+    aux_exp = 1;
+    for (int target = 0; target <= 3; target += 3) begin
+      for (int offset = -5; offset <= 3; offset++) begin
+        string what;
+        what = $sformatf("TAG_EN cleared %0d ticks from a stamp of channel %0d, NEXP %0d to %0d", offset - 1, target,
+                         nexp, nexp == 10 ? 11 : 10);
+
+        // each case starts a block, so the stamp near the writes is no block end
+        check_beat(what);
+        aux_exp = aux_exp == 1 ? 2 : 1;
+        wr(RegAuxCfg, aux_cfg_word(3, aux_exp));
+        take = arrival_tick(last_close_time[target] + beat * helper_period) + 1;
+        access_tick = take - 1 + offset;
+        nexp = nexp == 10 ? 11 : 10;
+        errors_before = errors;
+        write_pair(access_tick, RegCtrl, regs.rw[RegCtrl] & ~32'h1, RegTagCfg, {5'd0, 3'd2, 8'd16, 3'd0, 5'(nexp),
+                                                                                   4'd0, 4'hF}, what);
+        wait_ticks(40);
+        check_readback({what, ", tagging off"});
+        wait_status(StatusHsetBusy, 1'b0, 400, what);
+        start_tagging();
+        repeat (4) check_beat({what, ", tagging on"});
+        aux_blocks_after(pd.aux_blocks, aux_exp, {what, ", tagging on"});
+        if (errors > errors_before) $display("MISMATCH %s: TAG_EN 0 in tick %0d, stamp taken in %0d", what, access_tick, take);
+        aux_cases++;
+      end
+    end
+    $display("METRIC nexp_cases=%0d h_updates=%0d aux_blocks=%0d", aux_cases, pd.h_updates, pd.aux_blocks);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -2551,6 +2963,9 @@ module tb_dd_ctl;
       "helper_reset_in_los": test_helper_reset_in_los();
       "loop_corners": test_loop_corners();
       "aux_restart": test_aux_restart();
+      "aux_ch_change": test_aux_ch_change();
+      "aux_ch_los": test_aux_ch_los();
+      "aux_nexp_change": test_aux_nexp_change();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
