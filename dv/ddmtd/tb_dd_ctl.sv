@@ -109,6 +109,11 @@ module tb_dd_ctl;
   logic [15:0] dac_m_word;
   logic dac_m_load;
 
+  function automatic string tick_offset(longint offset);
+    return offset < 0 ? $sformatf("%0d", offset) : $sformatf("+%0d", offset);
+  endfunction
+
+  // the default build sets no parameter, because the gate-level netlist of the top has none
   function automatic kfl_dd_pkg::kfl_dd_cfg_t dut_cfg();
     kfl_dd_pkg::kfl_dd_cfg_t cfg;
     cfg = kfl_dd_pkg::KflDdCfgDefault;
@@ -118,9 +123,13 @@ module tb_dd_ctl;
 
   localparam kfl_dd_pkg::kfl_dd_cfg_t DutCfg = dut_cfg();
 
-  kfl_dd_top #(
+  kfl_dd_top
+`ifdef KFL_DD_FOUR_CH
+  #(
       .CFG(DutCfg)
-  ) dut (
+  )
+`endif
+  dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .clk_dmtd_i  (clk_dmtd),
@@ -2723,8 +2732,8 @@ module tb_dd_ctl;
     blocks_at_change = pd.aux_blocks;
     aux_blocks_after(blocks_at_change, aux_exp, what);
     if (errors > errors_before)
-      $display("MISMATCH %s: write in tick a = %0d, old stamp taken in a%+0d, new stamp in a%+0d", what, access_tick,
-               take[old_ch-2] - access_tick, take[new_ch-2] - access_tick);
+      $display("MISMATCH %s: write in tick a = %0d, old stamp taken in a%s, new stamp in a%s", what, access_tick,
+               tick_offset(take[old_ch-2] - access_tick), tick_offset(take[new_ch-2] - access_tick));
     if (last_take_tick[2] < take[0] || last_take_tick[3] < take[1])
       $fatal(1, "testbench: %s: stamps taken in ticks %0d and %0d, planned %0d and %0d", what, last_take_tick[2],
              last_take_tick[3], take[0], take[1]);
@@ -2826,8 +2835,8 @@ module tb_dd_ctl;
     set_stop(stopped, 1'b0);
     aux_blocks_after(blocks_at_change, aux_exp, what);
     if (errors > errors_before)
-      $display("MISMATCH %s: write in tick a = %0d, LOS rises in a%+0d, stamp of channel %0d taken in a%+0d", what,
-               access_tick, rise - access_tick, running, take - access_tick);
+      $display("MISMATCH %s: write in tick a = %0d, LOS rises in a%s, stamp of channel %0d taken in a%s", what,
+               access_tick, tick_offset(rise - access_tick), running, tick_offset(take - access_tick));
     aux_cases++;
   endtask
 
