@@ -164,12 +164,23 @@ def shared_runtime(step, make, obj, top, folder):
         return True
 
 
-def build(top, filelist, out, jobs, reuse):
+def split_defines(args):
+    # a row's +define+ words are compile options, so they pick a build of their own
+    defines = tuple(word for word in args if word.startswith("+define+"))
+    return defines, [word for word in args if not word.startswith("+define+")]
+
+
+def build_key(top, defines):
+    names = [word[len("+define+"):].split("=", 1)[0].lower() for word in defines]
+    return "__".join([top] + names)
+
+
+def build(key, top, defines, filelist, out, jobs, reuse):
     sources = filelist_sources(ROOT / filelist)
     extra = [str(COVER_FILE)] if any(s.name == COVER_TOP for s in sources) else []
     obj = out / "obj"
     if reuse and (obj / "sim").exists():
-        return top, True, 0.0, bool(extra)
+        return key, True, 0.0, bool(extra)
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     start = time.monotonic()
@@ -177,10 +188,11 @@ def build(top, filelist, out, jobs, reuse):
         listing = build_filelist(ROOT / filelist, out / "src")
     except (RuntimeError, OSError) as error:
         log.write_text(f"{error}\n")
-        return top, False, time.monotonic() - start, bool(extra)
+        return key, False, time.monotonic() - start, bool(extra)
     verilate = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
                 "--coverage-user", "-Wno-fatal", "--x-initial", "unique",
-                "-F", str(listing)] + extra + ["--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+                "-F", str(listing)] + list(defines) + extra + [
+                    "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     make = ["make", "-C", str(obj), "-f", f"V{top}.mk", "-j", str(jobs),
             "OPT_FAST=-O1", "OPT_SLOW=-O0"]
     text = []
@@ -195,12 +207,12 @@ def build(top, filelist, out, jobs, reuse):
           and step(make))
     log.write_text("\n".join(text))
     ok = ok and (obj / "sim").exists()
-    return top, ok, time.monotonic() - start, bool(extra)
+    return key, ok, time.monotonic() - start, bool(extra)
 
 
 def run(test, binary, out, timeout):
     args = []
-    for word in test["args"]:
+    for word in split_defines(test["args"])[1]:
         if word.startswith("randinit"):
             args.append("+verilator+rand+reset+2")
         else:
@@ -308,10 +320,14 @@ def main():
         print(f"report from {relative(merged)} of the last run, "
               "whose build and run results are not checked again here")
     else:
-        # builds, one per testbench top
+        # builds, one per testbench top and set of defines
         tops = {}
+        filelists = {}
         for test in tests:
-            if tops.setdefault(test["top"], test["filelist"]) != test["filelist"]:
+            defines = split_defines(test["args"])[0]
+            test["build"] = build_key(test["top"], defines)
+            tops[test["build"]] = (test["top"], defines, test["filelist"])
+            if filelists.setdefault(test["top"], test["filelist"]) != test["filelist"]:
                 sys.exit(f"{test['name']}: top {test['top']} is listed with two file lists")
         built = {}
         per_build = opts.jobs
@@ -339,26 +355,26 @@ def main():
         # each top's runs start as soon as its build is done
         with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as runs, \
                 concurrent.futures.ThreadPoolExecutor(max_workers=len(tops)) as builds:
-            futures = [builds.submit(build, top, filelist, out / top, per_build,
+            futures = [builds.submit(build, key, top, defines, filelist, out / key, per_build,
                                       opts.reuse_builds)
-                       for top, filelist in tops.items()]
+                       for key, (top, defines, filelist) in tops.items()]
             pending = []
             for future in concurrent.futures.as_completed(futures):
-                top, ok, seconds, bound = future.result()
+                key, ok, seconds, bound = future.result()
                 note = ", cover points bound" if bound else ""
-                print(f"build {'ok' if ok else 'FAILED':6s} {top:16s} {seconds:7.1f} s{note}",
+                print(f"build {'ok' if ok else 'FAILED':6s} {key:16s} {seconds:7.1f} s{note}",
                       flush=True)
                 if not ok:
-                    failures.append(f"build of {top} failed, see {opts.out}/{top}/build.log")
+                    failures.append(f"build of {key} failed, see {opts.out}/{key}/build.log")
                     continue
-                built[top] = out / top / "obj" / "sim"
+                built[key] = out / key / "obj" / "sim"
                 for test in tests:
-                    if test["top"] == top:
-                        pending.append(runs.submit(run, test, built[top], out / top, opts.timeout))
+                    if test["build"] == key:
+                        pending.append(runs.submit(run, test, built[key], out / key, opts.timeout))
             for future in concurrent.futures.as_completed(pending):
                 finish_run(future)
         for test in tests:
-            if test["top"] not in built:
+            if test["build"] not in built:
                 failures.append(f"run of {test['name']} not started, its build failed")
 
         if not merged_runs:
