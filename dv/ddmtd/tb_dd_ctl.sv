@@ -113,7 +113,9 @@ module tb_dd_ctl;
     return offset < 0 ? $sformatf("%0d", offset) : $sformatf("+%0d", offset);
   endfunction
 
-  // the default build sets no parameter, because the gate-level netlist of the top has none
+  // the default build sets no parameter and names no RTL package, because the gate-level netlist
+  // of the top has neither
+`ifdef KFL_DD_FOUR_CH
   function automatic kfl_dd_pkg::kfl_dd_cfg_t dut_cfg();
     kfl_dd_pkg::kfl_dd_cfg_t cfg;
     cfg = kfl_dd_pkg::KflDdCfgDefault;
@@ -122,6 +124,7 @@ module tb_dd_ctl;
   endfunction
 
   localparam kfl_dd_pkg::kfl_dd_cfg_t DutCfg = dut_cfg();
+`endif
 
   kfl_dd_top
 `ifdef KFL_DD_FOUR_CH
