@@ -720,5 +720,6 @@ Collisions and ordering
    * - IRQ_RAW write-one-to-clear in the tick a source fires
      - The bit stays 1.
    * - AUX_EXP or AUX_CH changed during a block
-     - The block restarts with the new value, and a sample in flight is
-       discarded.
+     - The block restarts when the write takes effect. A sample from a stamp
+       taken before then is discarded, also while its sum is in flight, and
+       a stamp taken from then on is judged by the new value.

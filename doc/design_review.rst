@@ -328,6 +328,16 @@ Findings during DDMTD verification
      - Every crossing path has a maximum delay, and the matching check takes
        the D arrival less the clock arrival.
      - ``make release BLOCK=dd``
+   * - DF3
+     - With four channels, a stamp of the old AUX channel taken in the tick
+       after an AUX_CH write opened the new block, and a stamp of the new
+       channel taken in that tick was no sample, because the detector chose
+       AUX samples with AUX_CH registered a tick later than the restart.
+     - high
+     - AUX samples, the AUX loss restart, the REF frequency difference and
+       the wrap mask use the AUX_CH and NEXP of the take tick.
+     - ``dd_aux_ch_change``, ``dd_ctl_aux_ch_change``, ``dd_ctl_aux_ch_los``,
+       ``dd_ctl_aux_nexp_change``
 
 GNSS block
 ----------

@@ -496,8 +496,10 @@ Simulation has no metastability. A line that passes ``+define+KFL_SYNC_JITTER``
 compiles every ``kfl_sync`` with a model of it, in which a first-stage bit
 whose input has changed settles at that edge or, by a random draw from the
 run's seed, at the next one. The progress assertions of ``kfl_dd_cdc`` then
-allow one more edge for each synchronizer. The coverage build takes no
-defines, so such a line runs there without the model.
+allow one more edge for each synchronizer. The coverage build compiles a
+line's defines into a build of its own, so such a line runs there with the
+model too. ``+define+KFL_DD_FOUR_CH`` builds the testbench and the block with
+four channels.
 
 .. list-table::
    :header-rows: 1
@@ -587,6 +589,15 @@ defines, so such a line runs there without the model.
        helper reset release plus k·LOS_BEATS·N in the others, none during a
        helper-domain reset taken after the third expiry with REF in LOS, and
        HELPER in FREQ with REF's LOS bit set at the end of each round
+   * - AUX_CH changed during a block, four channels
+     - AUX phase, Collisions and ordering
+     - ``dd_aux_ch_change``
+     - AUX_EXP 1 and 0, channels 2 and 3 at 2 ppm from REF and a third of a
+       cycle apart, AUX_CH from 2 to 3 and back with the access phase stepped
+       from 10 ticks before to 24 after the predicted arrival of an
+       old-channel stamp: no AUX_MEAN from the old stamp when the write comes
+       before its arrival, and the next three blocks equal to the model's
+       blocks of the new channel's own stamps
    * - D4, system reset alone mid-traffic, one dropped beat while locked
      - Collisions and ordering
      - ``dd_system_reset``, ``dd_drop_beat``
@@ -755,6 +766,27 @@ Tests are in ``dv/tests/dd_ctl.list``. Each runs in a few seconds.
      - AUX phase, Interrupts
      - AUX blocks of 4 and 8 samples with AUX_DONE, a block restarted by a new
        AUX_EXP and not by the same value, and an AUX phase of -N/2
+   * - ``dd_ctl_aux_ch_change``
+     - AUX phase, Collisions and ordering
+     - four channels, AUX_EXP 0, 1 and 3, channel 3 at 0, +1, -1 and 340
+       helper cycles from channel 2, AUX_CH from 2 to 3 and from 3 to 2 with
+       the write stepped over nine ticks around an old-channel stamp (216
+       cases): AUX_MEAN, AUX_COUNT and AUX_DONE against the model at every
+       beat until the first block after the change is done, whose samples
+       are the new channel's stamps taken from the tick the write takes effect
+   * - ``dd_ctl_aux_ch_los``
+     - AUX phase, Loss of signal
+     - four channels, the new or the old AUX channel stopped and AUX_CH
+       written at ticks stepped around its LOS rise, with the other channel's
+       stamp near that tick (128 cases): the AUX blocks and AUX_DONE against
+       the model, and ``irq_o`` three ticks after the LOS rise
+   * - ``dd_ctl_aux_nexp_change``
+     - Collisions and ordering
+     - four channels, TAG_EN cleared at ticks stepped around a REF or a
+       channel-3 stamp and NEXP toggled between 10 and 11 two ticks later,
+       while stamps still arrive from the crossing: read-back with tagging
+       off, then E_H, F_H, E_M, F_M, the STAMP registers and the AUX blocks
+       at the new N against the model
    * - ``dd_ctl_helper_lost``
      - Loss of signal and the watchdog
      - helper clock stopped for six beats with WD_TICKS 12,000: ``irq_o``
