@@ -248,14 +248,14 @@ as `METRIC` lines.
 | REF lost soon after lock with a large P term | HOLD within LOS_BEATS·N cycles, no DAC step above 1 LSB, relock | HOLD after 4,101 helper cycles with an LOS time of 4,096, largest step 1 LSB, relock in 24 beats (`dd_ref_loss`); REF back during the ramp: largest step 1 LSB (`dd_ref_back_mid_ramp`) | `make test` |
 | helper clock stopped | HOLD and HELPER_LOST within WD_TICKS | HELPER_LOST 20,932 ticks after the last stamp with WD_TICKS 20,909 and 2 ticks of stated latency (`dd_helper_stop`) | `make test` |
 | update to DAC strobe, shared unit free / busy | under 200 ticks | FREQ 27 / 70, PHASE 44 / 88 ticks, the larger of the two loops (`dd_srv_latency`) | `make test` |
-| standard-cell area after synthesis | under 5,000 µm² | 2,494 µm² | `make synth BLOCK=dd` |
+| standard-cell area after synthesis | under 5,000 µm² | 2,502 µm² | `make synth BLOCK=dd` |
 | multipliers in the synthesized design | exactly 1 | 1 | `make synth BLOCK=dd` |
-| worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +110.9 ps | `make synth BLOCK=dd` |
-| layout of the whole block (21,854 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=dd` |
-| setup / hold worst slack after routing, slow corner | >= 0 | +126.9 ps / +85.2 ps | `make release BLOCK=dd` |
-| setup / hold worst slack after routing, fast corner | >= 0 | +376.8 ps / +17.0 ps | `make release BLOCK=dd` |
-| `dd_clk_i` sampling instant (pin to mixer D less the clock arrival at that flop), spread across channels | under 20 ps at each corner | 0.3 ps slow (pin to D 15.8 to 19.0 ps, clock 79.8 to 80.1 ps), 0.1 ps fast (8.5 to 8.9 ps, 45.7 to 45.8 ps) | `make release BLOCK=dd` |
-| paths between the two clocks, each bounded to one receiving period (half a system period into the system clock's synchronizers) | every path bounded, no negative slack at either corner | 24 paths to the helper clock, worst +4,698.8 ps slow and +4,859.7 ps fast; 79 to the system clock, worst +1,004.6 ps slow and +1,099.5 ps fast | `make release BLOCK=dd` |
+| worst setup slack after synthesis (425 MHz and 200 MHz, slow corner) | >= 0 | +107.6 ps | `make synth BLOCK=dd` |
+| layout of the whole block (22,040 cells) | every net routed, no DRC | 0 unrouted nets, 0 router and final DRC violations, 0 antennas | `make release BLOCK=dd` |
+| setup / hold worst slack after routing, slow corner | >= 0 | +155.1 ps / +88.8 ps | `make release BLOCK=dd` |
+| setup / hold worst slack after routing, fast corner | >= 0 | +378.2 ps / +17.1 ps | `make release BLOCK=dd` |
+| `dd_clk_i` sampling instant (pin to mixer D less the clock arrival at that flop), spread across channels | under 20 ps at each corner | 0.1 ps slow (pin to D 17.6 to 21.3 ps, clock 83.5 to 83.6 ps), 0.1 ps fast (9.3 to 9.8 ps, 47.9 to 48.0 ps) | `make release BLOCK=dd` |
+| paths between the two clocks, each bounded to one receiving period (half a system period into the system clock's synchronizers) | every path bounded, no negative slack at either corner | 24 paths to the helper clock, worst +4,723.0 ps slow and +4,870.8 ps fast; 79 to the system clock, worst +1,014.6 ps slow and +1,104.6 ps fast | `make release BLOCK=dd` |
 | synthesized and routed netlists against the RTL | equivalent | both equivalent | `make release BLOCK=dd` |
 | synthesized netlist: top-level tests and reset from unknown state | pass, outputs known | `dd_ctl_reg_reset`, `dd_stamps` and the reset check pass | `make release BLOCK=dd` |
 | mutation rows M32 to M61 (deliberate test bugs, one line each) | every row killed, proved equivalent, or at most two waived | 27 run, 25 killed, 3 proved equivalent, 2 waived with reasons | `make mutants` |
@@ -360,10 +360,10 @@ as `METRIC` lines.
   routed timing shows in force.
 - Metastability is modelled only in simulation, by the synchronizer model
   that `dd_search_steps` turns on (a changing first-stage bit settles at that
-  edge or the next, by a seeded draw), and not in the proofs. The coverage
-  build runs that test without the model. The crossing bounds of the
-  interface specification count one extra cycle per synchronizer, and each
-  reset must last at least three periods of the other domain's clock.
+  edge or the next, by a seeded draw), and not in the proofs. The crossing
+  bounds of the interface specification count one extra cycle per
+  synchronizer, and each reset must last at least three periods of the other
+  domain's clock.
 - The search pulse does not depend on the order in which the LOS level, the
   LOS toggle and the helper-ready level arrive only while bits launched at one
   helper edge settle at most one system edge apart, which the half-period
@@ -374,11 +374,13 @@ as `METRIC` lines.
 - Hold is not timed on paths between the two clocks, because a synchronizer's
   first flop may take either value and a held word does not change while the
   other side reads it.
-- A stamp of the previous AUX channel that is taken in the first tick after
-  an AUX_CH write is still used as an AUX sample and becomes the first sample
-  of the new block, because the detector takes AUX_CH a tick late. The
-  interface specification says that a sample in flight is discarded. This was
-  found by reading the RTL and is not tested.
+- A stamp taken in the tick in which its channel's LOS bit rises is still
+  used, for a loop update or as an AUX sample. The interface specification
+  discards a stamp that arrives in that tick or waits behind other channels'
+  stamps, and does not say whether "two REF stamps taken after the LOS bit
+  rose" counts a REF stamp taken in the rise tick. Found by reading the RTL.
+  The model of the control testbench takes such a stamp as used, and no
+  test checks that it gives an update.
 - Equivalence runs with the control rule off, as for Khojak-FLL, so the
   crossings between the two clocks are not checked by equivalence.
 - The settings resend after a helper-domain reset is proved in two parts (the
