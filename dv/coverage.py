@@ -212,7 +212,7 @@ def build(key, top, defines, filelist, out, jobs, reuse):
 
 def run(test, binary, out, timeout):
     args = []
-    for word in split_defines(test["args"])[1]:
+    for word in test["args"]:
         if word.startswith("randinit"):
             args.append("+verilator+rand+reset+2")
         else:
@@ -324,7 +324,7 @@ def main():
         tops = {}
         filelists = {}
         for test in tests:
-            defines = split_defines(test["args"])[0]
+            defines, test["args"] = split_defines(test["args"])
             test["build"] = build_key(test["top"], defines)
             tops[test["build"]] = (test["top"], defines, test["filelist"])
             if filelists.setdefault(test["top"], test["filelist"]) != test["filelist"]:
